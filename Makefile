@@ -1,0 +1,41 @@
+# overseer-seq: lint, test and elaboration checks.
+PYTHON ?= python3
+TOP := overseer_seq_top
+RTL_LIST := rtl/overseer_seq.f
+CHECK_LIST := rtl/overseer_seq_check.f
+SV_FILES := $(shell find rtl tests -name '*.sv' | sort)
+JOBS ?= 4
+
+export TMPDIR := /tmp
+
+.PHONY: all lint lint-verilator lint-slang lint-format format test elab clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-format
+
+# Every waiver in rtl/lint/verilator.vlt carries its reason.
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_LIST) -f $(CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_LIST) -GRAM_BANKS=16
+
+lint-slang:
+	slang --top $(TOP) -Werror -f $(RTL_LIST) -f $(CHECK_LIST)
+	slang --top $(TOP) -Werror -f $(RTL_LIST) -GRAM_BANKS=1
+
+lint-format:
+	@status=0; for file in $(SV_FILES); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "format: $$file"; status=1; }; \
+	done; exit $$status
+
+format:
+	verible-verilog-format --inplace $(SV_FILES)
+
+test:
+	$(PYTHON) tests/run.py --jobs $(JOBS)
+
+elab:
+	yosys -q -l build/elab.log -c scripts/elab.tcl
+
+clean:
+	rm -rf build

@@ -1,0 +1,1 @@
+# core checkers and their bind files

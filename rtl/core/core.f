@@ -1,0 +1,1 @@
+# core unit sources, repository-relative; one file a line

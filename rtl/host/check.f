@@ -1,0 +1,1 @@
+# host checkers and their bind files

@@ -1,0 +1,1 @@
+# host unit sources, repository-relative; one file a line

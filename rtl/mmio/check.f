@@ -1,0 +1,1 @@
+# mmio checkers and their bind files

@@ -1,0 +1,1 @@
+# mmio unit sources, repository-relative; one file a line

@@ -1,0 +1,4 @@
+-f rtl/uart/check.f
+-f rtl/host/check.f
+-f rtl/mmio/check.f
+-f rtl/core/check.f

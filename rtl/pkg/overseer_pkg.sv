@@ -1,0 +1,241 @@
+// overseer_pkg: every named constant shared by the overseer-seq units.
+// Values follow the specification (doc/); instruction encodings follow the
+// instruction table of "PIC16FCORE Extended - a PIC16F microcontroller core in VHDL".
+package overseer_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PcWidth = 11;
+  localparam int unsigned InsnWidth = 14;
+  localparam int unsigned DataWidth = 8;
+  localparam int unsigned RamRowWidth = 7;  // 128 bytes a bank
+  localparam int unsigned RamBankRows = 128;
+  localparam int unsigned RamAddrWidth = 11;  // {bank[3:0], row[6:0]}
+  localparam int unsigned RamBanksMax = 16;
+  localparam int unsigned StackDepth = 8;
+  localparam int unsigned StackPtrWidth = 4;  // 0..8 entries
+  localparam int unsigned IrqCount = 4;
+  localparam int unsigned FaultCodeWidth = 3;
+
+  localparam logic [PcWidth-1:0] ResetVector = 11'h000;
+  localparam logic [PcWidth-1:0] IrqVector = 11'h008;
+  localparam logic [PcWidth-1:0] PcMax = 11'h7FF;
+
+  // ---------------------------------------------------------------------------
+  // Four-phase cycle, one-hot
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    PHASE_Q1 = 4'b0001,  // fetch: ROM_ADDR holds PC, read enable
+    PHASE_Q2 = 4'b0010,  // decode: ROM_DATA captured at the end
+    PHASE_Q3 = 4'b0100,  // execute: operand read, ALU
+    PHASE_Q4 = 4'b1000   // writeback, then the boundary decision
+  } phase_e;
+
+  // ---------------------------------------------------------------------------
+  // Instruction encodings (14 bits). Byte-oriented ops: 00 oooo d fffffff
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] ClassByte = 2'b00;
+  localparam logic [1:0] ClassBit = 2'b01;
+  localparam logic [1:0] ClassJump = 2'b10;
+  localparam logic [1:0] ClassLiteral = 2'b11;
+
+  // insn[11:8] of the byte-oriented class
+  localparam logic [3:0] ByteOpMisc = 4'b0000;  // NOP, RETURN, RETFIE, MOVLB, MOVWF
+  localparam logic [3:0] ByteOpClr = 4'b0001;  // CLRW (d=0), CLRF (d=1)
+  localparam logic [3:0] ByteOpSubwf = 4'b0010;
+  localparam logic [3:0] ByteOpDecf = 4'b0011;
+  localparam logic [3:0] ByteOpIorwf = 4'b0100;
+  localparam logic [3:0] ByteOpAndwf = 4'b0101;
+  localparam logic [3:0] ByteOpXorwf = 4'b0110;
+  localparam logic [3:0] ByteOpAddwf = 4'b0111;
+  localparam logic [3:0] ByteOpMovf = 4'b1000;
+  localparam logic [3:0] ByteOpComf = 4'b1001;
+  localparam logic [3:0] ByteOpIncf = 4'b1010;
+  localparam logic [3:0] ByteOpDecfsz = 4'b1011;
+  localparam logic [3:0] ByteOpRrf = 4'b1100;
+  localparam logic [3:0] ByteOpRlf = 4'b1101;
+  localparam logic [3:0] ByteOpSwapf = 4'b1110;
+  localparam logic [3:0] ByteOpIncfsz = 4'b1111;
+
+  // Exact codes inside 0x0000..0x00FF
+  localparam logic [13:0] InsnNop = 14'h0000;
+  localparam logic [13:0] InsnReturn = 14'h0008;
+  localparam logic [13:0] InsnRetfie = 14'h0009;
+  localparam logic [13:0] InsnMovlbBase = 14'h0040;  // 0x0040..0x005F, k = insn[4:0]
+  localparam logic [13:0] InsnMovlbMask = 14'h3FE0;
+  localparam logic [13:0] InsnMovwfBase = 14'h0080;  // 0x0080..0x00FF, f = insn[6:0]
+  localparam logic [13:0] InsnMovwfMask = 14'h3F80;
+
+  // insn[11:10] of the bit-oriented class: 01 oo bbb fffffff
+  localparam logic [1:0] BitOpBcf = 2'b00;
+  localparam logic [1:0] BitOpBsf = 2'b01;
+  localparam logic [1:0] BitOpBtfsc = 2'b10;
+  localparam logic [1:0] BitOpBtfss = 2'b11;
+
+  // insn[11] of the jump class: 10 o kkkkkkkkkkk
+  localparam logic JumpOpCall = 1'b0;
+  localparam logic JumpOpGoto = 1'b1;
+
+  // insn[11:8] of the literal class: 11 oooo kkkkkkkk (x = don't care)
+  localparam logic [1:0] LitOpMovlw = 2'b00;  // insn[11:10] = 00: MOVLW
+  localparam logic [1:0] LitOpRetlw = 2'b01;  // insn[11:10] = 01: RETLW
+  localparam logic [3:0] LitOpIorlw = 4'b1000;
+  localparam logic [3:0] LitOpAndlw = 4'b1001;
+  localparam logic [3:0] LitOpXorlw = 4'b1010;
+  localparam logic [3:0] LitOpUndefined = 4'b1011;  // 0x3B00..0x3BFF is undefined
+  localparam logic [2:0] LitOpSublw = 3'b110;  // insn[11:9] = 110
+  localparam logic [2:0] LitOpAddlw = 3'b111;  // insn[11:9] = 111
+
+  // ---------------------------------------------------------------------------
+  // Data memory map: SFR file S_F = {1, R[3:0]} when BANK[4] = 1
+  // ---------------------------------------------------------------------------
+  localparam logic [4:0] SfrIndf = 5'd16;
+  localparam logic [4:0] SfrStatus = 5'd17;
+  localparam logic [4:0] SfrIntcon = 5'd18;
+  localparam logic [4:0] SfrPcl = 5'd19;
+  localparam logic [4:0] SfrPch = 5'd20;
+  localparam logic [4:0] SfrFsr = 5'd21;
+  localparam logic [4:0] SfrMmioFirst = 5'd22;
+  localparam logic [4:0] SfrMmioLast = 5'd31;
+  localparam int unsigned MmioCount = 10;
+  localparam int unsigned MmioIndexWidth = 4;  // 0..9 = register 22..31
+
+  // STATUS bit positions
+  localparam int unsigned StatusC = 0;
+  localparam int unsigned StatusDc = 1;
+  localparam int unsigned StatusZ = 2;
+  localparam int unsigned StatusN = 3;
+  localparam int unsigned StatusOv = 4;
+  localparam int unsigned StatusDe = 5;
+  localparam int unsigned StatusZero = 6;  // reads 0, writes ignored
+  localparam int unsigned StatusGie = 7;
+  localparam logic [7:0] StatusWriteMask = 8'hBF;
+
+  // INTCON: [7:4] IE3..IE0, [3:0] IF3..IF0
+  localparam int unsigned IntconIfLsb = 0;
+  localparam int unsigned IntconIeLsb = 4;
+
+  // PCH reads the three high bits of PC+1; bits 7:3 read 0
+  localparam logic [7:0] PchReadMask = 8'h07;
+
+  // ---------------------------------------------------------------------------
+  // Faults
+  // ---------------------------------------------------------------------------
+  typedef enum logic [FaultCodeWidth-1:0] {
+    FAULT_NONE             = 3'd0,
+    FAULT_UNDEFINED_OPCODE = 3'd1,
+    FAULT_STACK_OVERFLOW   = 3'd2,
+    FAULT_STACK_UNDERFLOW  = 3'd3,
+    FAULT_RETFIE_OUTSIDE   = 3'd4,
+    FAULT_RAM_RANGE        = 3'd5
+  } fault_e;
+
+  // ---------------------------------------------------------------------------
+  // UART and timing of the host port
+  // ---------------------------------------------------------------------------
+  localparam int unsigned OversampleRate = 16;
+  localparam int unsigned BaudDivMin = 4;
+  localparam int unsigned BaudDivMax = 1023;
+  localparam int unsigned BaudDivWidth = 10;
+  localparam int unsigned VoteWindow = 7;  // samples 5..11 of 0..15, centred on mid-bit
+  localparam int unsigned VoteFirstSample = 5;
+  localparam int unsigned VoteLastSample = 11;
+  localparam int unsigned VoteThreshold = 4;  // 4 of 7 decide the bit
+  // More than this many bit times between two bytes of a frame: timeout
+  localparam int unsigned InterByteTimeoutBits = 30;
+  // After an error, the NAK goes out once the line has been idle this long
+  localparam int unsigned IdleGapBits = 20;
+
+  // ---------------------------------------------------------------------------
+  // Frame protocol
+  // ---------------------------------------------------------------------------
+  localparam logic [7:0] SofRequest = 8'hA5;
+  localparam logic [7:0] SofResponse = 8'h5A;
+  localparam int unsigned MaxPayload = 34;
+  localparam int unsigned MaxResponsePayload = 32;
+  localparam int unsigned LengthWidth = 6;  // 0..63 fits every legal LEN
+  localparam logic [15:0] CrcInit = 16'hFFFF;
+  localparam logic [15:0] CrcPoly = 16'h1021;
+
+  // Command codes
+  localparam logic [7:0] CmdInfo = 8'h01;
+  localparam logic [7:0] CmdHalt = 8'h02;
+  localparam logic [7:0] CmdRun = 8'h03;
+  localparam logic [7:0] CmdStep = 8'h04;
+  localparam logic [7:0] CmdResetCore = 8'h05;
+  localparam logic [7:0] CmdStatus = 8'h06;
+  localparam logic [7:0] CmdRegRead = 8'h10;
+  localparam logic [7:0] CmdRegWrite = 8'h11;
+  localparam logic [7:0] CmdProgWrite = 8'h20;
+  localparam logic [7:0] CmdProgRead = 8'h21;
+  localparam logic [7:0] CmdMmioRead = 8'h30;
+  localparam logic [7:0] CmdMmioWrite = 8'h31;
+
+  // Payload lengths
+  localparam int unsigned LenNone = 0;
+  localparam int unsigned LenRegRead = 3;  // addr_hi, addr_lo, count
+  localparam int unsigned LenRegWrite = 3;  // addr_hi, addr_lo, data
+  localparam int unsigned LenProgWriteMin = 4;  // addr + 1 word
+  localparam int unsigned LenProgWriteMax = 34;  // addr + 16 words, even lengths only
+  localparam int unsigned LenProgRead = 3;  // addr_hi, addr_lo, word count
+  localparam int unsigned LenMmioRead = 1;  // index
+  localparam int unsigned LenMmioWrite = 2;  // index, data
+  localparam int unsigned RegReadMaxCount = 32;
+  localparam int unsigned ProgMaxWords = 16;
+
+  // Response status: ACK or a NAK code
+  localparam logic [7:0] StatusAck = 8'h00;
+  localparam logic [7:0] NakBadCrc = 8'h01;
+  localparam logic [7:0] NakFramingError = 8'h02;
+  localparam logic [7:0] NakBreak = 8'h03;
+  localparam logic [7:0] NakUnknownCommand = 8'h04;
+  localparam logic [7:0] NakBadLength = 8'h05;
+  localparam logic [7:0] NakBadArgument = 8'h06;
+  localparam logic [7:0] NakCoreRunning = 8'h07;
+  localparam logic [7:0] NakCoreFaulted = 8'h08;
+  localparam logic [7:0] NakTimeout = 8'h09;
+  localparam logic [7:0] NakBusy = 8'h0A;
+  localparam logic [7:0] NakMmioLost = 8'h0B;
+
+  // INFO response: identity, version, RAM_BANKS, state
+  localparam logic [7:0] InfoId0 = 8'h4F;  // 'O'
+  localparam logic [7:0] InfoId1 = 8'h53;  // 'S'
+  localparam logic [7:0] VersionMajor = 8'h01;
+  localparam logic [7:0] VersionMinor = 8'h00;
+  localparam int unsigned LenInfoResponse = 6;
+  localparam int unsigned LenStatusResponse = 6;  // state, fault code, fault PC, PC
+  localparam int unsigned LenPcResponse = 2;  // HALT and STEP: PC hi, lo
+
+  // State byte of INFO and STATUS
+  localparam int unsigned StateRunning = 0;
+  localparam int unsigned StateHalted = 1;
+  localparam int unsigned StateFaulted = 2;
+  localparam int unsigned StateInInterrupt = 3;
+
+  // ---------------------------------------------------------------------------
+  // Debug address space of REG_READ / REG_WRITE
+  // ---------------------------------------------------------------------------
+  // 0x0000 .. RAM_BANKS*128-1: data RAM, physical address {bank, row}
+  localparam logic [15:0] DbgRamBase = 16'h0000;
+  localparam logic [15:0] DbgRegBase = 16'h1000;
+  localparam int unsigned DbgRegIndexWidth = 5;
+  // Core registers at DbgRegBase + index
+  localparam logic [4:0] DbgRegW = 5'h00;
+  localparam logic [4:0] DbgRegStatus = 5'h01;
+  localparam logic [4:0] DbgRegBank = 5'h02;
+  localparam logic [4:0] DbgRegFsr = 5'h03;
+  localparam logic [4:0] DbgRegIntcon = 5'h04;
+  localparam logic [4:0] DbgRegPcl = 5'h05;  // PC of the next instruction, low
+  localparam logic [4:0] DbgRegPch = 5'h06;  // high, 0..7
+  localparam logic [4:0] DbgRegSp = 5'h07;  // stack entries in use, 0..8
+  localparam logic [4:0] DbgRegIntRegL = 5'h08;
+  localparam logic [4:0] DbgRegIntRegH = 5'h09;
+  localparam logic [4:0] DbgRegIntEn = 5'h0A;
+  localparam logic [4:0] DbgRegFaultCode = 5'h0B;  // read only
+  localparam logic [4:0] DbgRegFaultPcL = 5'h0C;  // read only
+  localparam logic [4:0] DbgRegFaultPcH = 5'h0D;  // read only
+  localparam logic [4:0] DbgRegStackFirst = 5'h10;  // entry i: 0x10+2i low, 0x11+2i high
+  localparam logic [4:0] DbgRegStackLast = 5'h1F;
+
+endpackage

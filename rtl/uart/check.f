@@ -1,0 +1,1 @@
+# uart checkers and their bind files

@@ -1,0 +1,1 @@
+# uart unit sources, repository-relative; one file a line
