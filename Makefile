@@ -8,7 +8,7 @@ JOBS ?= 4
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format format test elab clean
+.PHONY: all lint lint-verilator lint-slang lint-format format test elab pnr clean
 
 all: lint test elab
 
@@ -35,7 +35,15 @@ test:
 	$(PYTHON) tests/run.py --jobs $(JOBS)
 
 elab:
+	mkdir -p build
 	yosys -q -l build/elab.log -c scripts/elab.tcl
+
+# Layout with the stock OpenROAD flow (outside the per-landing CI).
+pnr:
+	mkdir -p build/pnr
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+	  WORK_HOME=$(CURDIR)/build/pnr OVERSEER_FLOW_DIR=$(CURDIR)/flow \
+	  OVERSEER_RTL_FILES="$$(scripts/filelist.sh $(RTL_LIST) | sed 's|^|$(CURDIR)/|' | tr '\n' ' ')"
 
 clean:
 	rm -rf build

@@ -1,7 +1,6 @@
 # Elaboration check of the whole design as synthesis reads it (no checkers):
 # fails on an undriven or multiply driven net, a combinational loop or a latch.
 yosys -import
-file mkdir build
 foreach banks {2 16} {
   design -reset
   read_slang --top overseer_seq_top -f rtl/overseer_seq.f -GRAM_BANKS=$banks

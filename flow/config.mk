@@ -1,0 +1,20 @@
+# OpenROAD flow settings for overseer_seq_top on sky130hd (make pnr).
+export DESIGN_NAME = overseer_seq_top
+export DESIGN_NICKNAME = overseer_seq
+export PLATFORM = sky130hd
+
+export VERILOG_FILES = $(OVERSEER_RTL_FILES)
+export SDC_FILE = $(OVERSEER_FLOW_DIR)/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+# Without -noabc adders on sky130hd become slow ripple chains.
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+export CORNERS = slow fast
+export SLOW_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib
+export FAST_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ff_n40C_1v95.lib
+
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.55
+export HOLD_SLACK_MARGIN = 0.15
+export TNS_END_PERCENT = 100

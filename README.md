@@ -1,0 +1,57 @@
+# overseer-seq
+
+A small sequencer for interlock and process-safety cabinets, in hand-written,
+synthesizable SystemVerilog. It executes a 14-bit PIC16F-style instruction set
+(after "PIC16FCORE Extended - a PIC16F microcontroller core in VHDL") in a
+strict four-phase cycle, every instruction four clocks, and carries a UART
+maintenance port with a framed, CRC-checked command protocol.
+
+- Clock 36.864 MHz (sky130hd), 9.216 MIPS; UART 115200 baud 8N1 at `BAUD_DIV` 20.
+- Data RAM in flops, `RAM_BANKS` x 128 bytes (1..16, default 2); 8-level stack;
+  four IRQ pins; ten MMIO registers at 22..31; external program memory of
+  2048 x 14 bits on `rom_addr`/`rom_data` with a write strobe for loading.
+- Host commands: INFO, HALT, RUN, STEP, RESET_CORE, STATUS, REG_READ,
+  REG_WRITE, PROG_WRITE, PROG_READ, MMIO_READ, MMIO_WRITE; every bad frame is
+  answered with a NAK and leaves the block unchanged.
+
+The specification is in `doc/` (start at `doc/index.rst`).
+
+## Status
+
+See "What works" below and the known-issues list in `doc/verification.rst`.
+
+## Build and test
+
+Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11.
+The test command, as CI runs it:
+
+    .ci/run
+
+It creates `build/venv`, installs the pinned Python packages of
+`tests/requirements.txt` (cocotb 2.1.0, cocotbext-uart 0.1.4, pytest), then runs
+`make lint test elab`. The targets one by one:
+
+| target | what it checks |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang `-Werror` on the whole design with its checkers; Verible format check of every `.sv` file. Waivers, each with its reason, in `rtl/lint/verilator.vlt`. |
+| `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
+| `make elab` | Yosys reads the design as synthesis does (no checkers) at RAM_BANKS 2 and 16: no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
+| `make format` | rewrites every `.sv` file in Verible's format. |
+
+## Layout
+
+| path | contents |
+|---|---|
+| `rtl/pkg/` | `overseer_pkg`: every named constant |
+| `rtl/if/` | interfaces with modports between the units |
+| `rtl/lib/` | two-flop synchronizer, reset synchronizer, 1R1W flop RAM |
+| `rtl/uart/` | baud generator, UART receiver and transmitter |
+| `rtl/host/` | CRC-16, frame receiver, command executor, frame transmitter, program-memory port |
+| `rtl/mmio/` | MMIO registers |
+| `rtl/core/` | the sequencer core and its units |
+| `rtl/top/` | `overseer_seq_top`, flat ports |
+| `rtl/*/check/` | checker modules with the assertions, attached with `bind` |
+| `rtl/overseer_seq.f`, `rtl/overseer_seq_check.f` | file lists used by every tool |
+| `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), test programs (`tests/cases/`) |
+| `doc/` | the specification |
+| `scripts/elab.tcl` | the Yosys elaboration check |
