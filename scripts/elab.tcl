@@ -5,7 +5,7 @@ foreach banks {2 16} {
   design -reset
   read_slang --top overseer_seq_top -f rtl/overseer_seq.f -GRAM_BANKS=$banks
   hierarchy -check -top overseer_seq_top
-  proc
+  yosys proc
   flatten
   opt_clean
   check -assert

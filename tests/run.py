@@ -24,9 +24,24 @@ VERILATOR_ARGS = [
     "-Wno-fatal",
     "-Wno-lint",
     "-Wno-style",
-    "-f", str(REPO / "rtl" / "overseer_seq.f"),
-    "-f", str(REPO / "rtl" / "overseer_seq_check.f"),
 ]
+
+
+def file_list(path):
+    """Source files of a repository-relative file list, nested -f lists expanded."""
+    sources = []
+    for line in (REPO / path).read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("-f "):
+            sources += file_list(line[3:].strip())
+        else:
+            sources.append(REPO / line)
+    return sources
+
+
+DESIGN_SOURCES = file_list("rtl/overseer_seq.f") + file_list("rtl/overseer_seq_check.f")
 
 
 @dataclass
@@ -78,7 +93,7 @@ def run_one(bench):
     runner = get_runner("verilator")
     build_dir = BUILD / bench.name
     runner.build(
-        sources=[REPO / source for source in bench.sources],
+        sources=DESIGN_SOURCES + [REPO / source for source in bench.sources],
         hdl_toplevel=bench.toplevel,
         build_args=VERILATOR_ARGS,
         parameters=bench.parameters,

@@ -84,7 +84,7 @@ module overseer_seq_top
   baud_tick_if baud ();
   uart_rx_if rx_bytes ();
   byte_stream_if tx_bytes ();
-  cmd_if command ();
+  cmd_if host_command ();
   rsp_if response ();
   dbg_if dbg ();
   prog_mem_if core_fetch ();
@@ -117,7 +117,7 @@ module overseer_seq_top
       .rst    (rst),
       .baud   (baud),
       .rx_in  (rx_bytes),
-      .cmd_out(command)
+      .cmd_out(host_command)
   );
 
   cmd_exec #(
@@ -125,7 +125,7 @@ module overseer_seq_top
   ) u_cmd_exec (
       .clk    (clk),
       .rst    (rst),
-      .cmd_in (command),
+      .cmd_in (host_command),
       .rsp_out(response),
       .dbg    (dbg),
       .prog   (host_prog),
