@@ -109,6 +109,7 @@ def run_one(bench):
         seed=bench.seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{bench.seed}"],
         extra_env={"PYTHONPATH": f"{REPO / 'tests'}:{bench.folder}"},
+        results_xml=str(build_dir / "results.xml"),
         log_file=build_dir / "test.log",
     )
 
@@ -124,17 +125,20 @@ def results_of(xml_path):
 
 def run_in_subprocess(bench):
     command = [sys.executable, __file__, "--inner", bench.name]
+    xml_path = BUILD / bench.name / "results.xml"
+    xml_path.unlink(missing_ok=True)  # never read a stale result
     try:
         completed = subprocess.run(
             command, capture_output=True, text=True, timeout=bench.timeout_s, check=False
         )
     except subprocess.TimeoutExpired:
         return bench, None, f"time-out after {bench.timeout_s} s"
-    xml_path = BUILD / bench.name / "results.xml"
     if completed.returncode != 0 or not xml_path.is_file():
         tail = (completed.stdout + completed.stderr)[-3000:]
         return bench, None, f"bench crashed (exit {completed.returncode}):\n{tail}"
-    return bench, results_of(xml_path), completed.stdout
+    # The simulator's output, FIGURE lines included, goes to the bench's test log.
+    test_log = BUILD / bench.name / "test.log"
+    return bench, results_of(xml_path), test_log.read_text(errors="replace")
 
 
 def main():
@@ -148,8 +152,7 @@ def main():
     benches = discover()
     if args.inner:
         bench = next(bench for bench in benches if bench.name == args.inner)
-        xml_path = run_one(bench)
-        (BUILD / bench.name / "results.xml").write_bytes(Path(xml_path).read_bytes())
+        run_one(bench)
         return 0
     if args.list:
         for bench in benches:
