@@ -12,7 +12,7 @@ interface rsp_if;
   logic                   byte_valid;
   logic                   byte_ready;
   logic [            7:0] byte_data;
-  logic                   idle;  // frame_tx has sent the last CRC byte of every response
+  logic                   idle;  // the last CRC byte of every response is handed to uart_tx
 
   modport source(
       output hdr_valid,

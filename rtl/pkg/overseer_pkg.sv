@@ -1,5 +1,5 @@
 // overseer_pkg: every named constant shared by the overseer-seq units.
-// Values follow the specification (doc/); instruction encodings follow the
+// Values follow the overseer-seq specification; instruction encodings follow the
 // instruction table of "PIC16FCORE Extended - a PIC16F microcontroller core in VHDL".
 package overseer_pkg;
 

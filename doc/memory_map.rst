@@ -1,0 +1,133 @@
+==========
+Memory map
+==========
+
+Data memory follows "PIC16FCORE Extended - a PIC16F microcontroller core in
+VHDL" (data memory map, SFR table), with the RAM size set by ``RAM_BANKS``.
+
+Decoding f
+==========
+
+BANK[4:0] is set by ``MOVLB k``. The 7-bit field f = insn[6:0] decodes as::
+
+   BANK[4] = 0   data RAM      physical address {BANK[3:0], f[6:0]}   bank = BANK[3:0]
+   BANK[4] = 1   SFR file      S_F = {1, f[3:0]}  (f[6:4] ignored)
+                 S_F = 16      INDF -> RAM {BANK[3:1], FSR[7:0]}      bank = {BANK[3:1], FSR[7]}
+                 S_F = 17..21  STATUS, INTCON, PCL, PCH, FSR
+                 S_F = 22..31  MMIO register S_F (index S_F - 22)
+
+   physical RAM address, 11 bits:  [10:7] bank   [6:0] row      (DEPTH = RAM_BANKS x 128)
+
+==========  ===================================  ======================================
+BANK        f reaches                            INDF reaches (with FSR[7:0])
+==========  ===================================  ======================================
+0..15       RAM bank BANK, rows 0..127           not reachable (f is RAM)
+16, 17      SFR file 16..31                      RAM banks 0 and 1
+18, 19      SFR file                             RAM banks 2 and 3
+...         ...                                  ...
+30, 31      SFR file                             RAM banks 14 and 15
+==========  ===================================  ======================================
+
+RAM range fault
+---------------
+
+A RAM access whose bank is at or above ``RAM_BANKS`` latches
+``FAULT_RAM_RANGE`` and halts; nothing is written. This holds for direct and
+indirect (INDF) accesses, reads and writes: every instruction with R or W in
+the *f* column of the instruction table. MOVLB itself never faults; CLRW and
+literal instructions make no access.
+
+Example, ``RAM_BANKS`` = 2: after ``MOVLB 1`` f = 0x10 is RAM 0x090; after
+``MOVLB 2`` any RAM access faults; after ``MOVLB 16`` with FSR = 0xFF, INDF is
+RAM 0x0FF; after ``MOVLB 18`` any INDF access faults.
+
+The SFR file
+============
+
+====  ==========  ==========================================  =============================================
+S_F   name        read                                        write
+====  ==========  ==========================================  =============================================
+16    INDF        RAM {BANK[3:1], FSR}                        RAM {BANK[3:1], FSR}
+17    STATUS      {GIE, 0, DE, OV, N, Z, DC, C}               bits 7, 5..0 (``StatusWriteMask`` 0xBF);
+                                                              wins over the instruction's flag update
+18    INTCON      {IE3..IE0, IF3..IF0}                        IE <= value[7:4]; IF <= value[3:0] OR the
+                                                              hardware sets of the slot (Interrupts)
+19    PCL         (PC+1)[7:0]                                 next PC[7:0] <= value
+20    PCH         {00000, (PC+1)[10:8]} (``PchReadMask``)     next PC[10:8] <= value[2:0]
+21    FSR         FSR                                         FSR <= value
+22    MMIO 22     register 22 (read strobe in Q3)             register 22 (write strobe in Q4)
+...   ...         ...                                         ...
+31    MMIO 31     register 31                                 register 31
+====  ==========  ==========================================  =============================================
+
+PC in the PCL/PCH rows is the address of the executing instruction. Package
+names: ``SfrIndf`` .. ``SfrFsr``, ``SfrMmioFirst`` = 22, ``SfrMmioLast`` = 31.
+
+STATUS
+------
+
+=====  =========  ====================================================  =====
+bit    name       meaning                                               reset
+=====  =========  ====================================================  =====
+7      GIE        global interrupt enable                               0
+6      \-         reads 0, writes ignored (``StatusZero``)              0
+5      DE         decimal error: result not packed BCD                  0
+4      OV         two's-complement overflow                             0
+3      N          negative: result[7]                                   0
+2      Z          zero: result = 0x00                                   0
+1      DC         digit carry / not-borrow out of bit 3                 0
+0      C          carry / not-borrow                                    0
+=====  =========  ====================================================  =====
+
+Package bit positions: ``StatusC`` .. ``StatusGie``.
+
+INTCON
+------
+
+=====  ============  =================================================  =====
+bit    name          meaning                                            reset
+=====  ============  =================================================  =====
+7..4   IE3..IE0      enable of IRQ pin 3..0                             0
+3..0   IF3..IF0      flag of IRQ pin 3..0: set by a rising edge of the  0
+                     synchronized pin; cleared only by software
+=====  ============  =================================================  =====
+
+``IntconIfLsb`` = 0, ``IntconIeLsb`` = 4. Software may also set an IF bit by
+writing 1.
+
+.. _pcl-pch:
+
+PCL and PCH
+-----------
+
+* Read: PCL = (PC+1)[7:0], PCH = {00000, (PC+1)[10:8]}: the address of the
+  next sequential instruction.
+* Write: next PC = PC+1 with bits 7:0 (PCL) or bits 10:8 (PCH, value[2:0])
+  replaced. An instruction writes at most one of them.
+* A read-modify-write is a computed jump inside the 256-word page of PC+1:
+  ``ADDWF PCL,f`` at 0x1F0 with W = 3 reads 0xF1 and jumps to 0x1F4; at 0x1FE
+  with W = 3 it reads 0xFF and jumps to 0x102 (no carry into PCH); at 0x1FF
+  (PC+1 = 0x200) with W = 3 it jumps to 0x203.
+
+Internal registers
+==================
+
+Not in the data memory map; reachable from the host through the debug
+address space (`Debug address map`_).
+
+=========  =======  ==========================================================  =======
+register   width    role                                                        reset
+=========  =======  ==========================================================  =======
+W          8        working register                                            0
+BANK       5        MOVLB target: RAM bank 0..15 or SFR file (16..31)           0
+FSR        8        INDF pointer (also SFR 21)                                  0
+PC         11       address of the next instruction to execute                  0x000
+SP         4        stack entries in use, 0..8                                  0
+stack      8 x 11   return addresses; entry i is written by the push at SP = i  not reset
+IntReg     11       return address of the interrupt in service                  0
+INT_EN     1        1 = no interrupt in service; 0 blocks nesting               1
+fault      3 + 11   latched fault code (``fault_e``) and faulting PC            0, 0
+=========  =======  ==========================================================  =======
+
+STATUS and INTCON reset to 0. The data RAM is not reset: software
+initializes what it uses (tests run from random initial state).

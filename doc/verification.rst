@@ -1,0 +1,329 @@
+=================
+Verification plan
+=================
+
+Approach
+========
+
+* cocotb 2.1.0 on Verilator 5.052. Every bench is built with assertions on
+  (the bound checkers), random initial state of every flop and RAM word
+  (``--x-initial unique --x-assign unique``, ``+verilator+rand+reset+2``) and
+  a fixed seed per bench.
+* Expected values come from models written from this specification, never
+  from the RTL: a Python ISA model for the core, a frame model for the
+  protocol, ``binascii.crc_hqx`` for the CRC, cocotbext-uart 0.1.4 for the
+  line.
+* Tests are self-checking, directed and random on fixed seeds, with bad input
+  and reset in operation. A test that asserts nothing or cannot fail is a
+  defect; a check that cannot run fails.
+* Programs are short (tens of words), preloaded into the harness's program
+  memory ``tb_overseer_seq.prog_mem[0..2047]`` or loaded with PROG_WRITE.
+  The data RAM starts random: a test writes the RAM words it uses (program
+  prolog, REG_WRITE, or a deposit into ``u_data_ram.storage``) and gives the
+  same image to the model.
+* Benches are registered in ``tests/<area>/benches.py`` and run by
+  ``tests/run.py``; a measured target is printed on a line containing
+  ``FIGURE``.
+
+Harness
+=======
+
+``tb_overseer_seq`` wraps ``overseer_seq_top`` (instance ``u_top``) with a
+2048 x 14 program memory (``ROM_SYNC_READ`` = 0: asynchronous read, 1: one
+clock of latency; both are run) and a glitch input XORed onto the receive
+line. Clock period 27.126 ns (36.864 MHz); UART at 115200 baud with
+``BAUD_DIV`` = 20 (bit = 320 clocks). Reachable inside the top: interfaces
+``rx_bytes``, ``host_command``, ``response``, ``dbg``, ``core_fetch``,
+``host_prog``, ``mmio_cpu``, ``mmio_host``, ``mmio_field``, and the units
+``u_uart_rx``, ``u_frame_rx``, ``u_cmd_exec``, ``u_frame_tx``, ``u_uart_tx``,
+``u_core``, ``u_mmio_regs``, ``u_prog_mem_port``, ``u_baud_gen``. Where an
+interface signal is not reachable from cocotb, the matching port inside the
+unit is used.
+
+Observation points of seq_core
+==============================
+
+The verification interface of the core: signals inside ``seq_core``
+(``u_top.u_core``), unused by the design and therefore removed by synthesis.
+
+====================  =====  =================  ===================================================
+signal                width  valid              meaning
+====================  =====  =================  ===================================================
+``obs_retire``        1      every clock        1 in the Q4 clock of every executed instruction that
+                                                does not fault; 0 in squashed slots, faulting slots
+                                                and while halted
+``obs_retire_pc``     11     with obs_retire    address of that instruction
+``obs_wr_valid``      1      with obs_retire    it writes a file register: RAM (direct or INDF), an
+                                                SFR or an MMIO register
+``obs_wr_is_ram``     1      with obs_wr_valid  the write goes to the data RAM
+``obs_wr_addr``       11     with obs_wr_valid  RAM physical address, or the SFR number 16..31
+``obs_wr_data``       8      with obs_wr_valid  byte the instruction writes (all 8 bits, also for
+                                                PCH); for STATUS the final STATUS value
+``obs_pc``            11     architectural      PC of the next instruction, after any interrupt entry
+``obs_w``             8      architectural      W
+``obs_status``        8      architectural      STATUS
+``obs_bank``          5      architectural      BANK
+``obs_fsr``           8      architectural      FSR
+``obs_intcon``        8      architectural      INTCON
+``obs_sp``            4      architectural      SP, 0..8
+``obs_int_en``        1      architectural      INT_EN
+``obs_intreg``        11     architectural      IntReg
+====================  =====  =================  ===================================================
+
+The four ``obs_wr_*`` signals are valid in the Q4 clock; the architectural
+ones change at the edge ending Q4, except that ``obs_intcon`` also shows a
+hardware IF set at the edge that makes it (also while halted). Lock-step comparison: at every clock with
+``obs_retire`` = 1 the model executes one instruction; the retire PC and the
+file write are compared in that clock, the architectural registers in the
+next clock. Faults are compared through ``core_faulted``, ``fault_code`` and
+``dbg.fault_pc``; the RAM through ``u_data_ram.storage``.
+
+Benches
+=======
+
+=================  =====================  ==============================================================
+bench              level                  checks
+=================  =====================  ==============================================================
+uart_rx            ``uart_rx`` with       all 256 byte values; host baud at -2 %, 0, +2 %; glitches of
+                   ``baud_gen``           1/16, 2/16, 3/16 bit at every sample position of every bit,
+                                          window edges included; false start (low glitch on an idle
+                                          line); framing error; break, with glitches during it; re-arm
+                                          limits (3/16-bit high pulse does not re-arm, 1/2 bit does);
+                                          overrun (ready held low); ``line_active``; reset in the
+                                          middle of a character; random initial state
+uart_tx            ``uart_tx`` with       every byte value against a cocotbext-uart ``UartSink`` at
+                   ``baud_gen``           115200 baud; back-to-back bytes, no idle between characters;
+                                          line high in reset and idle; ``BAUD_DIV`` = 4 and 1023
+crc16              ``crc16``              random streams of 0..64 bytes against ``binascii.crc_hqx``;
+                                          check value 0x29B1; re-initialization between frames
+mmio_regs          ``mmio_regs``          priority for every combination of CPU, host and field writes,
+                                          same and different registers; ``write_lost``; field lost
+                                          pulse; field address outside 22..31; events per strobe and
+                                          timing; combinational reads
+core_isa           ``tb_overseer_seq``,   lock-step against the ISA model through ``obs_*``: directed
+                   RAM_BANKS 1, 2, 16     and random streams, below
+core_control       ``tb_overseer_seq``    interrupts, halts, steps, faults, run control, below; requests
+                                          driven on ``dbg`` inside the top where a clock-exact phase is
+                                          needed
+top_protocol       ``tb_overseer_seq``    frames through cocotbext-uart against the frame model, below
+top_glitch         ``tb_overseer_seq``    glitch target, below
+=================  =====================  ==============================================================
+
+Bench names are the suggested ones; ``tests/run.py --list`` prints the real
+set.
+
+Core tests against the ISA model
+--------------------------------
+
+Directed:
+
+* every instruction, both values of d, every flag case: the check vectors of
+  `Instruction set`_, carry and no carry, DC both ways, OV for both sign cases, DE
+  for each nibble, Z; STATUS as destination for each class, bit 6 written 1;
+* every undefined class: first and last code of each range and random codes
+  inside; an undefined code in a squashed slot does not fault;
+* stack: eight nested CALLs, the ninth faults; RETURN and RETLW at SP = 0;
+  faulting PC and no effect;
+* RAM range: direct and INDF, read and write, first bad bank and last good
+  bank, for ``RAM_BANKS`` = 1, 2 and 16;
+* INDF across banks: every BANK 16..31 with FSR[7] = 0 and 1;
+* computed jumps: PCL read = PC+1, PCL write, page wrap without carry, PCH
+  write, PC wrap 0x7FF -> 0x000; MOVLB with all 32 values;
+* both program-memory read timings (``ROM_SYNC_READ`` 0 and 1).
+
+Random: streams of legal instructions on fixed seeds (weighted to file
+registers in RAM, SFRs and MMIO, skips, calls and returns kept balanced,
+computed jumps inside the program), compared instruction by instruction via
+the observation points; a last block ends each stream in a fault of a random
+kind.
+
+Interrupts and run control (``core_control``):
+
+* IRQ timing: IF set at the third edge after the pin is first sampled high;
+  IF set at the edge starting Q4 (due now) and at the edge ending Q4 (due at
+  the next boundary);
+* interrupt on a skip in every phase of the skipping instruction and of the
+  squashed slot, for DECFSZ, INCFSZ, BTFSC and BTFSS; IntReg = PC+2;
+* RETFIE with nothing pending inside an ISR (plain return) and outside an ISR
+  (fault); RETFIE with a flag still pending (re-entry);
+* IRQ edge in the same clock as an INTCON write clearing IF, in every phase;
+* GIE set and cleared by the instruction at the boundary;
+* halt into an interrupt entry and step into an interrupt entry (halted at
+  0x008); edges while halted and while faulted;
+* halt request in each phase; halt and step on a skip (PC+2); run, step,
+  core reset in each phase; boot strap 0 and 1; a fault cleared only by a
+  core reset;
+* a PCL write racing a halt: the request in each of the four phases; the
+  halted PC is the computed target.
+
+Top-level protocol tests
+------------------------
+
+Against a frame model (CRC by ``binascii.crc_hqx``, command rules of
+`Host port`_, the ISA model for the core state):
+
+* every command, with a full response check;
+* every NAK cause with the block state read back unchanged: core registers
+  (REG_READ and ``obs_*``), data RAM, program memory and MMIO registers;
+  LEN > 34; inter-byte timeout on both sides of the limit (beat to beat 29
+  and 31 bit times); the idle gap before a line-error NAK;
+* retransmission of every state-changing command (executed once, stored
+  response resent) and of a read;
+* busy: a frame while a response is owed (NakBusy after the response), and a
+  second one (dropped);
+* random command sequences on fixed seeds against the model;
+* block reset in the middle of a frame and in the middle of a character;
+* MMIO CPU/host race: a program writes register i in every instruction; the
+  host frame's start is swept by one clock over a full loop period, so the
+  host strobe meets every clock alignment; ACK must leave the host value, a
+  ``NakMmioLost`` must coincide with a CPU write in the strobe clock and leave
+  the CPU value; both outcomes must occur. The same sweep for host/field and
+  CPU/field, with ``field_wr_lost`` checked;
+* a PCL write racing a HALT frame, the frame end swept over the four phases.
+
+Targets and figures
+===================
+
+Each figure is measured by a test of ``make test`` and printed on a
+``FIGURE`` line (name, measured value, limit). The numbers are not part of
+this document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 34 12 12
+
+   * - target
+     - limit
+     - how it is measured
+     - measured by
+     - measured
+   * - clocks per instruction, per class (byte, bit, literal, jump, return,
+       skip, squashed slot, interrupt entry)
+     - exactly 4
+     - clocks between Q1 starts for each class; 8 from a taken skip to the
+       next retired instruction
+     - make test
+     - printed by make test
+   * - instruction rate
+     - 9.216 MIPS at 36.864 MHz
+     - 4 clocks per instruction at 27.127 ns
+     - make test
+     - printed by make test
+   * - halt latency, request to halted
+     - <= 4 clocks
+     - ``dbg.halt_req`` to ``core_halted``, request in each phase; maximum
+     - make test
+     - printed by make test
+   * - command latency, frame end to halt request
+     - <= 2 clocks
+     - ``rx_bytes`` valid-and-ready beat of CRC_LO to ``dbg.halt_req``
+     - make test
+     - printed by make test
+   * - glitch target
+     - >= 99 % of >= 1000 frames received correctly; 0 corrupted frames
+       executed
+     - fraction of glitched frames answered with the model's ACK; count of
+       frames executed wrongly
+     - make test
+     - printed by make test
+   * - baud tolerance
+     - +/-2 %
+     - every byte value at -2 % and +2 %
+     - make test
+     - printed by make test
+   * - clock on sky130hd, slow and fast corner
+     - 36.864 MHz, no negative slack
+     - stock OpenROAD flow
+     - make pnr
+     - not run
+
+Glitch target: at ``BAUD_DIV`` = 20 and 115200 baud, at least 1000 frames on
+fixed seeds, each carrying isolated glitches (the line inverted for 1/16 to
+3/16 bit, at least one bit time apart, at random positions, including start
+and stop bits and the gaps). The frames write random values (MMIO_WRITE,
+REG_WRITE to RAM) whose effect is checked directly on ``mmio_value`` and
+``u_data_ram.storage``, not through another frame. A frame counts as received
+when its response is the model's ACK and the effect is right; any other
+outcome must be a NAK or no response, with the state unchanged.
+
+Cover points
+============
+
+==========  ==============================================================================
+id          cover point
+==========  ==============================================================================
+UART-1      every byte value received, at -2 %, 0, +2 %
+UART-2      glitch of 1, 2 and 3 samples at each vote-window position
+UART-3      false start; framing error; break; re-arm after each
+UART-4      overrun beat; reset during a character
+CRC-1       frames of every legal LEN; LEN > 34
+FRM-1       each NAK code sent
+FRM-2       inter-byte timeout; idle gap restarted by line activity
+FRM-3       retransmission hit for each state-changing command
+FRM-4       busy NAK owed; second frame dropped while one is owed
+FRM-5       A5 inside a payload; non-SOF bytes between frames
+CMD-1       each command ACKed while running and while halted where legal
+CMD-2       each REG_WRITE range limit, at and beyond
+CMD-3       PROG_WRITE of 1 and 16 words; at address 2048 - N
+ISA-1       every instruction with d = 0 and d = 1; every flag set and cleared
+ISA-2       every undefined range; undefined code in a squashed slot
+ISA-3       STATUS as destination for each class
+ISA-4       INDF in every bank pair; RAM range fault direct and indirect, read and write
+ISA-5       PCL and PCH writes; page wrap; PC wrap
+IRQ-1       each pin; each IE/IF combination with GIE 0 and 1
+IRQ-2       interrupt on a skip, pin edge at each of the 8 phases
+IRQ-3       RETFIE inside with nothing pending, inside with a flag pending, outside
+IRQ-4       IRQ edge in the same clock as an INTCON write
+RUN-1       halt request in each phase; halt on a skip; halt with interrupt entry
+RUN-2       step of each class; step into an interrupt entry; step that faults
+RUN-3       core reset in each phase; boot strap 0 and 1
+RUN-4       each fault code
+MMIO-1      each writer pair and all three on one register, every clock alignment
+MMIO-2      read and write events for CPU and host, each register
+==========  ==============================================================================
+
+Make targets
+============
+
+=============  ===================================================================================
+target         checks
+=============  ===================================================================================
+``lint``       Verilator ``--lint-only -Wall`` on ``overseer_seq_top`` with the waiver file
+               (every waiver with its reason), with the checkers at default parameters and
+               without them at ``RAM_BANKS`` = 16; ``slang -Werror`` with the checkers and at
+               ``RAM_BANKS`` = 1; Verible format check (``--verify``) of every ``.sv`` file
+``test``       ``tests/run.py``: builds and runs every registered bench on fixed seeds, echoes
+               the ``FIGURE`` lines; fails on a failing test not listed in
+               ``tests/known_failures.txt``, a crashed or timed-out bench, or a bench with no test
+``elab``       Yosys ``read_slang`` of the synthesis file list (no checkers) at ``RAM_BANKS`` = 2
+               and 16: ``hierarchy -check``, ``proc``, ``flatten``, ``check -assert`` (no undriven,
+               multiply driven net or combinational loop), no latch cell, no memory cell (the RAM
+               stays in flops)
+=============  ===================================================================================
+
+CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
+elab``, aiming at ten minutes.
+
+Known issues
+============
+
+Each failing test listed in ``tests/known_failures.txt`` also appears here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - issue
+     - reason
+   * - coverage target (90 % of lines and branches, the cover points above)
+     - not built yet
+   * - formal target (SymbiYosys proofs of the key control properties)
+     - not built yet
+   * - mutation target (30 one-line RTL faults)
+     - not built yet
+   * - at most one busy NAK can be owed; a further frame completing while one
+       is owed is dropped without a response
+     - documented limitation of ``cmd_exec``: it stores one busy SEQ
+   * - gate-level simulation and layout (``make pnr``) not run
+     - the flow target and its settings are not in the repository yet;
+       timing at 36.864 MHz on sky130hd is unverified
