@@ -24,6 +24,7 @@ VERILATOR_ARGS = [
     "-Wno-fatal",
     "-Wno-lint",
     "-Wno-style",
+    str(REPO / "tests" / "tb" / "sim.vlt"),
 ]
 
 
