@@ -1,0 +1,117 @@
+// uart_rx_checker: output handshake of the receiver, exclusive line-error
+// flags, beats only on a baud tick, and the state invariants it relies on.
+// A clock edge at time 0, before reset is applied, is never checked.
+module uart_rx_checker
+  import overseer_pkg::*;
+(
+    input logic       clk,
+    input logic       rst,
+    input logic       tick,
+    input logic       line_sync,
+    input logic       valid,
+    input logic       ready,
+    input logic [7:0] data,
+    input logic       framing_error,
+    input logic       line_break,
+    input logic       overrun,
+    input logic       line_active,
+    input logic       overrun_pending,
+    input logic       state_idle,
+    input logic       state_rearm,
+    input logic       state_known,
+    input logic       sample_parked,
+    input logic [2:0] vote_count,
+    input logic       start_restart
+);
+
+  // A beat holds, data and flags unchanged, until it is taken.
+  a_valid_holds :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) valid && !ready |=> valid && $stable(
+      data
+  ) && $stable(
+      framing_error
+  ) && $stable(
+      line_break
+  ) && $stable(
+      overrun
+  ))
+  else $error("rx beat changed or dropped before ready");
+
+  a_valid_after_reset :
+  assert property (@(posedge clk) disable iff ($time == 0) rst |=> !valid)
+  else $error("rx beat valid after reset");
+
+  a_error_flags_exclusive :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) !(framing_error && line_break))
+  else $error("framing_error and line_break both set");
+
+  a_break_has_no_data :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) valid && line_break |-> data == 8'h00)
+  else $error("break beat with non-zero data bits");
+
+  // Characters complete only on a sampling tick.
+  a_beat_on_tick :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) valid && !$past(
+      valid && !ready
+  ) |-> $past(
+      tick
+  ))
+  else $error("rx beat loaded without a baud tick");
+
+  // A lost character is remembered only while a beat waits, and is carried
+  // by the next beat loaded.
+  a_overrun_cause :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) $rose(
+      overrun_pending
+  ) |-> $past(
+      valid && !ready && tick
+  ))
+  else $error("overrun flagged while the last beat was taken");
+
+  a_overrun_carried :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) $fell(
+      overrun_pending
+  ) && !$past(
+      rst
+  ) |-> valid && overrun)
+  else $error("overrun lost before a beat carried it");
+
+  // A beat is offered inside the stop bit (data) or while waiting to re-arm
+  // (line error), so line_active is still high when it appears.
+  a_beat_while_active :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) $rose(valid) |-> line_active)
+  else $error("rx beat offered after line_active fell");
+
+  a_line_active_state :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    line_active == (!state_idle || !sample_parked))
+  else $error("line_active disagrees with the receiver state");
+
+  // A low sample while waiting to re-arm keeps the receiver waiting.
+  a_rearm_needs_high :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    state_rearm && tick && !line_sync |=> state_rearm)
+  else $error("receiver re-armed on a low line");
+
+  a_state_known :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) state_known)
+  else $error("receiver state outside its encoding");
+
+  a_vote_count_range :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) 32'(vote_count) <= VoteWindow)
+  else $error("vote counter out of range");
+
+  c_data_beat :
+  cover property (@(posedge clk) disable iff (rst) valid && ready && !framing_error && !line_break);
+  c_framing_error_beat :
+  cover property (@(posedge clk) disable iff (rst) valid && ready && framing_error);
+  c_line_break_beat :
+  cover property (@(posedge clk) disable iff (rst) valid && ready && line_break);
+  c_overrun_beat :
+  cover property (@(posedge clk) disable iff (rst) valid && ready && overrun);
+  c_start_restart :
+  cover property (@(posedge clk) disable iff (rst) tick && start_restart);
+  c_false_start :
+  cover property (@(posedge clk) disable iff (rst) $fell(line_active) && !valid);
+
+endmodule
