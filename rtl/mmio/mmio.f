@@ -1,1 +1,2 @@
 # mmio unit sources, repository-relative; one file a line
+rtl/mmio/mmio_regs.sv
