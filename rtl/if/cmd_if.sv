@@ -1,6 +1,7 @@
 // cmd_if: one received frame from frame_rx to cmd_exec, after the CRC check.
 // error = StatusAck for a well-formed frame, otherwise the frame-level NAK
 // code (bad CRC, framing error, break, unknown command, bad length, timeout).
+// payload holds after the hand-over until the next frame's payload arrives.
 interface cmd_if;
   import overseer_pkg::*;
 
