@@ -100,7 +100,9 @@ Stack
 =====
 
 8 entries of 11 bits (``StackDepth``), used only by CALL, RETURN and RETLW; SP
-(0..8) counts the entries in use. A push writes entry SP and increments SP; a
+(0..8) counts the entries in use. The entries are a small register file of
+flops inside ``pc_stack`` (written only at a boundary, read by the core and
+by the host's debug map), not a RAM behind the RAM wrapper. A push writes entry SP and increments SP; a
 pop reads entry SP-1 and decrements SP. Interrupt entry does not use the
 stack.
 

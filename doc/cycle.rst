@@ -19,10 +19,12 @@ Q1     FETCH      ``rom_addr`` = PC (registered, loaded at the edge that starts 
 Q2     DECODE     ``rom_data`` captured into IR at the edge ending Q2 (0x0000 = NOP
                   if the previous slot's skip was taken); decode; undefined opcode
                   detected
-Q3     EXECUTE    operand read from IR, BANK and FSR: RAM read port, SFR, or MMIO
-                  (``read_strobe``); ALU; RAM range check
-Q4     WRITEBACK  RAM write port, W, SFRs, MMIO ``write_strobe``, stack, flags;
-                  at the edge ending Q4: the boundary decision
+Q3     EXECUTE    operand read (RAM address registered at the end of Q2 from the
+                  incoming word, BANK and FSR): RAM read port, SFR, or MMIO
+                  (``read_strobe``), captured at the end of Q3; RAM range check
+Q4     WRITEBACK  ALU on the captured operand; RAM write port, W, SFRs, MMIO
+                  ``write_strobe``, stack, flags; at the edge ending Q4: the
+                  boundary decision
 =====  =========  ==================================================================
 
 Fetch and execute timing
@@ -38,7 +40,7 @@ Fetch and execute timing
    rom_data async          X=======================================X
    rom_data 1-clk                  X=======================================X (address taken at e1)
    IR                                      ^ IR <= rom_data (NOP if squashed)
-   read (Q3)                               /~~~~~~~~~\ RAM read port, SFR, MMIO read_strobe; ALU
+   read (Q3)                               /~~~~~~~~~\ RAM read port, SFR, MMIO read_strobe
    write (Q4)                                        /~~~~~~~~~\ RAM write port, MMIO write_strobe
    state                                                       ^ W, SFRs, PC, stack and RAM word change;
                                                                  boundary decision

@@ -53,7 +53,10 @@ Sampling and vote
 * Tolerance: host and block baud rates may differ by up to +/-2 %; the window
   then drifts by at most 3.2 samples by the stop bit and stays inside it.
 * Hunting for the next start resumes right after stop sample 11, so a faster
-  sender's next start bit is not detected late. The same holds after the
+  sender's next start bit is not detected late. It resumes as if the line had
+  last been sampled high (the stop bit voted 1): a low level at the first
+  hunting tick is a falling edge. So a glitch at the end of a stop bit that
+  runs into the next start bit cannot hide that start's edge. The same holds after the
   start sample 11 of a false start: a falling edge from then on is a new start.
 * Restart: a start bit cannot hold 4 consecutive high samples (one more than
   the longest isolated glitch). A falling edge after such a run, up to start
@@ -191,9 +194,11 @@ Frame receiver (frame_rx)
   apart, so the host may leave about 20 idle bit times between characters.
 * Idle gap: after a framing error, break or timeout, every beat is discarded
   until ``uart_rx`` has been idle (``line_active`` = 0 and no beat) for
-  ``IdleGapBits`` = 20 bit times (320 ticks); the count restarts on any beat
-  or while ``line_active`` = 1. Then one NAK goes out, with SEQ 0 and the code
-  of the first error of the episode.
+  ``IdleGapBits`` = 20 bit times (320 ticks), counted from the error; the
+  count restarts on any beat or while ``line_active`` = 1. Then one NAK goes
+  out, with SEQ 0 and the code of the first error of the episode.
+* An ``overrun`` beat inside a frame is an ordinary byte (a byte was lost, so
+  the frame ends in a bad CRC or a timeout).
 * Hand-over: ``cmd_if.valid`` for one clock, the clock after the CRC_LO beat
   (frame or frame-level NAK) or the clock after the idle gap ends (line-error
   NAK). If ``cmd_exec`` is not ready in that clock the descriptor is dropped.
@@ -205,6 +210,13 @@ Commands
 ``cmd_exec`` checks, in order, the argument and then the core state, before
 any effect; then executes and answers on ``rsp_if``. Legal LEN per command as
 listed (any other LEN is ``NakBadLength``).
+
+Timing: HALT is decoded in the clock of ``cmd_if.valid`` and ``halt_req``
+follows in the next clock. Every other command has its arguments checked in
+the clock after ``cmd_if.valid`` and acts from the clock after that.
+PROG_WRITE drives one word a clock, strobes back to back (`Host load
+(PROG_WRITE)`_); it reads the words from the frame receiver's payload buffer,
+which holds until the next frame's payload arrives.
 
 ====  ==============  ===========  ======================================  =================================  ====================
 CMD   name            LEN          request payload                         ACK payload                        refused with
@@ -371,8 +383,9 @@ A response is owed from the moment ``cmd_exec`` takes a descriptor until
 that byte is then still about one character time on the line). A descriptor
 handed over while a response is owed (a frame or a frame-level NAK) is not
 executed; it is answered ``NakBusy`` with its SEQ after the current response.
-One busy NAK can be owed; a further descriptor completing while one is owed
-is dropped without a response (a known limitation). Responses are never
+One busy NAK can be owed, from the moment it is noted until its last CRC
+byte is handed to ``uart_tx``; a further descriptor completing in that time is
+dropped without a response (a known limitation). Responses are never
 interleaved.
 
 Retransmission
@@ -382,6 +395,6 @@ A well-formed frame (it passed the frame checks) whose SEQ and CRC equal those
 of the last frame that ``cmd_exec`` executed with ACK is a retransmission: its
 response was lost on the line. It is not executed again; the stored response
 is resent in full (HALT and STEP with the stored PC). Reads (INFO, STATUS,
-REG_READ, PROG_READ, MMIO_READ) may instead simply run again. A NAKed frame is
+REG_READ, PROG_READ, MMIO_READ) simply run again. A NAKed frame is
 not remembered, so sending it again executes it. A block reset forgets the
 last frame.

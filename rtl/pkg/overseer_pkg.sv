@@ -13,6 +13,12 @@ package overseer_pkg;
   localparam int unsigned RamBankRows = 128;
   localparam int unsigned RamAddrWidth = 11;  // {bank[3:0], row[6:0]}
   localparam int unsigned RamBanksMax = 16;
+  localparam int unsigned RamBankWidth = RamAddrWidth - RamRowWidth;  // bank 0..15 of an address
+  localparam int unsigned BankWidth = 5;  // BANK, the MOVLB target: RAM bank or SFR file
+  localparam int unsigned SfrNumberWidth = 5;  // S_F = {1, f[3:0]}, 16..31
+  localparam int unsigned SfrSelectWidth = SfrNumberWidth - 1;  // f[3:0] selects in the SFR file
+  localparam int unsigned PcLowWidth = DataWidth;  // PC bits read and written through PCL
+  localparam int unsigned PcHighWidth = PcWidth - PcLowWidth;  // through PCH
   localparam int unsigned StackDepth = 8;
   localparam int unsigned StackPtrWidth = 4;  // 0..8 entries
   localparam int unsigned IrqCount = 4;
@@ -183,6 +189,7 @@ package overseer_pkg;
   localparam int unsigned LenMmioWrite = 2;  // index, data
   localparam int unsigned RegReadMaxCount = 32;
   localparam int unsigned ProgMaxWords = 16;
+  localparam int unsigned ProgWordBytes = 2;  // a 14-bit word travels as two bytes, big-endian
 
   // Response status: ACK or a NAK code
   localparam logic [7:0] StatusAck = 8'h00;
