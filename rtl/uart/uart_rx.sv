@@ -23,7 +23,10 @@ module uart_rx
   //
   // Stop tail. Hunting resumes right after stop sample 11, but line_active
   // stays high to the end of the stop bit: in idle, sample_idx keeps counting
-  // to 15 and then parks at 0, which marks a quiet receiver.
+  // to 15 and then parks at 0, which marks a quiet receiver. Hunting resumes
+  // as if the last sample had been high, since the stop bit was voted 1: a
+  // low glitch on stop sample 11 that runs into the next start bit must not
+  // hide that start's falling edge.
   //
   // Re-arming. After a framing error or a break the receiver waits for
   // RearmHighSamples consecutive high samples (half a bit) before it looks
@@ -94,6 +97,7 @@ module uart_rx
   logic      [  HighRunWidth-1:0] high_run_q;  // consecutive high samples in the start bit
   logic      [  HighRunWidth-1:0] high_run_d;
   logic                           prev_sample_q;
+  logic                           prev_sample_d;
   logic                           line_active_q;
   logic                           line_active_d;
 
@@ -126,13 +130,15 @@ module uart_rx
     data_count_d       = data_count_q;
     shift_d            = shift_q;
     high_run_d         = high_run_q;
+    prev_sample_d      = prev_sample_q;
     char_done          = 1'b0;
     char_framing_error = 1'b0;
     char_line_break    = 1'b0;
     if (baud.tick) begin
       // The sample index wraps from 15 to 0 at each bit boundary.
-      sample_idx_d = sample_idx_q + 1'b1;
-      high_run_d   = '0;
+      sample_idx_d  = sample_idx_q + 1'b1;
+      high_run_d    = '0;
+      prev_sample_d = line_sync;
       if (vote_decide) begin
         vote_count_d = '0;
       end else if (in_window) begin
@@ -159,9 +165,11 @@ module uart_rx
             sample_idx_d = SampleAfterEdge;
             vote_count_d = '0;
           end else if (vote_decide && vote_high) begin
-            // False start: quiet again at once, no stop tail.
-            state_d      = RX_IDLE;
-            sample_idx_d = SampleParked;
+            // False start: quiet again at once, no stop tail. The start was
+            // voted high, so hunting resumes as after a stop bit.
+            state_d       = RX_IDLE;
+            sample_idx_d  = SampleParked;
+            prev_sample_d = 1'b1;
           end else if (bit_end) begin
             state_d      = RX_DATA;
             data_count_d = '0;
@@ -182,7 +190,9 @@ module uart_rx
           if (vote_decide) begin
             char_done = 1'b1;
             if (vote_high) begin
-              state_d = RX_IDLE;
+              // Hunt on as if the voted stop level were the last sample.
+              state_d       = RX_IDLE;
+              prev_sample_d = 1'b1;
             end else begin
               // Start and stop were voted low here; all-zero data makes it a break.
               state_d            = RX_REARM;
@@ -214,7 +224,7 @@ module uart_rx
 
   // prev_sample resets low: out of reset a start needs a tick that has seen
   // the line high, so a reset inside a character does not start on its
-  // low bits.
+  // low bits. After a false start or while re-arming it follows the line.
   always_ff @(posedge clk) begin
     if (rst) begin
       state_q       <= RX_IDLE;
@@ -232,10 +242,8 @@ module uart_rx
       data_count_q  <= data_count_d;
       shift_q       <= shift_d;
       high_run_q    <= high_run_d;
+      prev_sample_q <= prev_sample_d;
       line_active_q <= line_active_d;
-      if (baud.tick) begin
-        prev_sample_q <= line_sync;
-      end
     end
   end
 

@@ -24,6 +24,7 @@ bind uart_rx uart_rx_checker u_uart_rx_checker (
     .overrun_pending(overrun_pending_q),
     .state_idle     (state_q == RX_IDLE),
     .state_rearm    (state_q == RX_REARM),
+    .state_stop     (state_q == RX_STOP),
     .state_known    (state_q inside {RX_IDLE, RX_START, RX_DATA, RX_STOP, RX_REARM}),
     .sample_parked  (sample_idx_q == SampleParked),
     .vote_count     (vote_count_q),

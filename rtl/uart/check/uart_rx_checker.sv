@@ -1,5 +1,6 @@
 // uart_rx_checker: output handshake of the receiver, exclusive line-error
-// flags, beats only on a baud tick, and the state invariants it relies on.
+// flags, beats only on a baud tick, start detection after reset and after a
+// character, and the state invariants it relies on.
 // A clock edge at time 0, before reset is applied, is never checked.
 module uart_rx_checker
   import overseer_pkg::*;
@@ -18,6 +19,7 @@ module uart_rx_checker
     input logic       overrun_pending,
     input logic       state_idle,
     input logic       state_rearm,
+    input logic       state_stop,
     input logic       state_known,
     input logic       sample_parked,
     input logic [2:0] vote_count,
@@ -93,6 +95,41 @@ module uart_rx_checker
     state_rearm && tick && !line_sync |=> state_rearm)
   else $error("receiver re-armed on a low line");
 
+  // Out of reset a start needs a tick that has sampled the line high.
+  logic seen_high_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      seen_high_q <= 1'b0;
+    end else if (tick && line_sync) begin
+      seen_high_q <= 1'b1;
+    end
+  end
+
+  a_start_needs_high_after_reset :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) !seen_high_q |-> state_idle)
+  else $error("receiver left idle before it sampled the line high");
+
+  // A character whose stop bit was voted 1 hands over to hunting, and the
+  // first hunting tick takes a low line as a start, whatever stop sample 11
+  // read: a glitch there cannot hide a back-to-back start.
+  logic first_hunt_tick_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      first_hunt_tick_q <= 1'b0;
+    end else if (state_stop && tick) begin
+      first_hunt_tick_q <= 1'b1;
+    end else if (tick) begin
+      first_hunt_tick_q <= 1'b0;
+    end
+  end
+
+  a_start_at_first_hunt_tick :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    first_hunt_tick_q && state_idle && tick && !line_sync |=> !state_idle)
+  else $error("low line at the first tick after a stop bit not taken as a start");
+
   a_state_known :
   assert property (@(posedge clk) disable iff (rst || $time == 0) state_known)
   else $error("receiver state outside its encoding");
@@ -111,6 +148,8 @@ module uart_rx_checker
   cover property (@(posedge clk) disable iff (rst) valid && ready && overrun);
   c_start_restart :
   cover property (@(posedge clk) disable iff (rst) tick && start_restart);
+  c_start_at_first_hunt_tick :
+  cover property (@(posedge clk) disable iff (rst) first_hunt_tick_q && state_idle && tick && !line_sync);
   c_false_start :
   cover property (@(posedge clk) disable iff (rst) $fell(line_active) && !valid);
 
