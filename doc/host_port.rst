@@ -56,8 +56,9 @@ Sampling and vote
   sender's next start bit is not detected late. It resumes as if the line had
   last been sampled high (the stop bit voted 1): a low level at the first
   hunting tick is a falling edge. So a glitch at the end of a stop bit that
-  runs into the next start bit cannot hide that start's edge. The same holds after the
-  start sample 11 of a false start: a falling edge from then on is a new start.
+  runs into the next start bit cannot hide that start's edge. The same holds
+  after start sample 11 of a false start (the start voted 1): hunting resumes
+  at once, again as if the line had last been sampled high.
 * Restart: a start bit cannot hold 4 consecutive high samples (one more than
   the longest isolated glitch). A falling edge after such a run, up to start
   sample 11, shows that the first edge was a glitch on the idle line: that
