@@ -21,14 +21,14 @@ interface dbg_if;
   // Core registers by debug register index (DbgReg*)
   logic [DbgRegIndexWidth-1:0] reg_index;
   logic                        reg_write;
-  logic [                 7:0] reg_wdata;
-  logic [                 7:0] reg_rdata;
+  logic [       DataWidth-1:0] reg_wdata;
+  logic [       DataWidth-1:0] reg_rdata;
   // Data RAM, physical address; a request is held until granted
   logic                        ram_read;
   logic                        ram_write;
   logic [    RamAddrWidth-1:0] ram_addr;
-  logic [                 7:0] ram_wdata;
-  logic [                 7:0] ram_rdata;  // valid in the clock of ram_grant
+  logic [       DataWidth-1:0] ram_wdata;
+  logic [       DataWidth-1:0] ram_rdata;  // valid in the clock of ram_grant
   logic                        ram_grant;
 
   modport host(

@@ -3,13 +3,13 @@
 interface mmio_field_if;
   import overseer_pkg::*;
 
-  logic [MmioCount-1:0][7:0] value;
-  logic [MmioCount-1:0]      write_event;  // CPU or host write, one clock
-  logic [MmioCount-1:0]      read_event;  // CPU or host read, one clock
-  logic [          4:0]      field_addr;  // 22..31; other addresses are ignored
-  logic [          7:0]      field_data;
-  logic                      field_strobe;
-  logic                      field_lost;  // the field write lost to the CPU or host
+  logic [MmioCount-1:0][DataWidth-1:0] value;
+  logic [MmioCount-1:0]                write_event;  // CPU or host write, one clock
+  logic [MmioCount-1:0]                read_event;  // CPU or host read, one clock
+  logic [          4:0]                field_addr;  // 22..31; other addresses are ignored
+  logic [          7:0]                field_data;
+  logic                                field_strobe;
+  logic                                field_lost;  // the field write lost to the CPU or host
 
   modport regs(
       output value,

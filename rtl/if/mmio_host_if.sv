@@ -6,8 +6,8 @@ interface mmio_host_if;
   logic [MmioIndexWidth-1:0] index;  // 0..9 = register 22..31
   logic                      read_strobe;
   logic                      write_strobe;
-  logic [               7:0] write_data;
-  logic [               7:0] read_data;
+  logic [     DataWidth-1:0] write_data;
+  logic [     DataWidth-1:0] read_data;
   logic                      write_lost;
 
   modport host(

@@ -96,14 +96,14 @@ package overseer_pkg;
   // ---------------------------------------------------------------------------
   // Data memory map: SFR file S_F = {1, R[3:0]} when BANK[4] = 1
   // ---------------------------------------------------------------------------
-  localparam logic [4:0] SfrIndf = 5'd16;
-  localparam logic [4:0] SfrStatus = 5'd17;
-  localparam logic [4:0] SfrIntcon = 5'd18;
-  localparam logic [4:0] SfrPcl = 5'd19;
-  localparam logic [4:0] SfrPch = 5'd20;
-  localparam logic [4:0] SfrFsr = 5'd21;
-  localparam logic [4:0] SfrMmioFirst = 5'd22;
-  localparam logic [4:0] SfrMmioLast = 5'd31;
+  localparam logic [SfrNumberWidth-1:0] SfrIndf = 5'd16;
+  localparam logic [SfrNumberWidth-1:0] SfrStatus = 5'd17;
+  localparam logic [SfrNumberWidth-1:0] SfrIntcon = 5'd18;
+  localparam logic [SfrNumberWidth-1:0] SfrPcl = 5'd19;
+  localparam logic [SfrNumberWidth-1:0] SfrPch = 5'd20;
+  localparam logic [SfrNumberWidth-1:0] SfrFsr = 5'd21;
+  localparam logic [SfrNumberWidth-1:0] SfrMmioFirst = 5'd22;
+  localparam logic [SfrNumberWidth-1:0] SfrMmioLast = 5'd31;
   localparam int unsigned MmioCount = 10;
   localparam int unsigned MmioIndexWidth = 4;  // 0..9 = register 22..31
 
@@ -228,21 +228,21 @@ package overseer_pkg;
   localparam logic [15:0] DbgRegBase = 16'h1000;
   localparam int unsigned DbgRegIndexWidth = 5;
   // Core registers at DbgRegBase + index
-  localparam logic [4:0] DbgRegW = 5'h00;
-  localparam logic [4:0] DbgRegStatus = 5'h01;
-  localparam logic [4:0] DbgRegBank = 5'h02;
-  localparam logic [4:0] DbgRegFsr = 5'h03;
-  localparam logic [4:0] DbgRegIntcon = 5'h04;
-  localparam logic [4:0] DbgRegPcl = 5'h05;  // PC of the next instruction, low
-  localparam logic [4:0] DbgRegPch = 5'h06;  // high, 0..7
-  localparam logic [4:0] DbgRegSp = 5'h07;  // stack entries in use, 0..8
-  localparam logic [4:0] DbgRegIntRegL = 5'h08;
-  localparam logic [4:0] DbgRegIntRegH = 5'h09;
-  localparam logic [4:0] DbgRegIntEn = 5'h0A;
-  localparam logic [4:0] DbgRegFaultCode = 5'h0B;  // read only
-  localparam logic [4:0] DbgRegFaultPcL = 5'h0C;  // read only
-  localparam logic [4:0] DbgRegFaultPcH = 5'h0D;  // read only
-  localparam logic [4:0] DbgRegStackFirst = 5'h10;  // entry i: 0x10+2i low, 0x11+2i high
-  localparam logic [4:0] DbgRegStackLast = 5'h1F;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegW = 5'h00;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegStatus = 5'h01;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegBank = 5'h02;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegFsr = 5'h03;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntcon = 5'h04;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegPcl = 5'h05;  // PC of the next instruction, low
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegPch = 5'h06;  // high, 0..7
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegSp = 5'h07;  // stack entries in use, 0..8
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntRegL = 5'h08;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntRegH = 5'h09;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntEn = 5'h0A;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegFaultCode = 5'h0B;  // read only
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegFaultPcL = 5'h0C;  // read only
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegFaultPcH = 5'h0D;  // read only
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegStackFirst = 5'h10;  // entry i: 0x10+2i low, 0x11+2i high
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegStackLast = 5'h1F;
 
 endpackage

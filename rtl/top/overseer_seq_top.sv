@@ -36,12 +36,9 @@ module overseer_seq_top
     output logic [FaultCodeWidth-1:0] fault_code
 );
 
-  // Parameter legality is checked at elaboration.
+  // Parameter legality is checked at elaboration (BAUD_DIV in baud_gen).
   if (RAM_BANKS < 1 || RAM_BANKS > RamBanksMax) begin : g_bad_ram_banks
-    $error("RAM_BANKS must be 1..16");
-  end
-  if (BAUD_DIV < BaudDivMin || BAUD_DIV > BaudDivMax) begin : g_bad_baud_div
-    $error("BAUD_DIV must be 4..1023");
+    $error("RAM_BANKS must be 1..%0d", RamBanksMax);
   end
 
   // ---------------------------------------------------------------------------

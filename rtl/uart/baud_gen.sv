@@ -11,7 +11,7 @@ module baud_gen
 );
 
   if (BAUD_DIV < BaudDivMin || BAUD_DIV > BaudDivMax) begin : g_bad_baud_div
-    $error("BAUD_DIV must be 4..1023");
+    $error("BAUD_DIV must be %0d..%0d", BaudDivMin, BaudDivMax);
   end
 
   localparam logic [BaudDivWidth-1:0] CountReload = BaudDivWidth'(BAUD_DIV - 1);

@@ -1,0 +1,40 @@
+// core_ram_if: the register file's access to the data RAM instance in the
+// core top, and the host's RAM requests from the debug port. The RAM wrapper
+// has flat ports: seq_core, which holds it, connects the array members itself.
+interface core_ram_if;
+  import overseer_pkg::*;
+
+  logic [RamAddrWidth-1:0] read_addr;
+  logic [   DataWidth-1:0] read_data;
+  logic                    write_enable;
+  logic [RamAddrWidth-1:0] write_addr;
+  logic [   DataWidth-1:0] write_data;
+  logic                    host_read;
+  logic                    host_write;
+  logic [RamAddrWidth-1:0] host_addr;
+  logic [   DataWidth-1:0] host_wdata;
+  logic [   DataWidth-1:0] host_rdata;
+  logic                    host_grant;
+
+  modport access (  // regfile
+      output read_addr,
+      input read_data,
+      output write_enable,
+      output write_addr,
+      output write_data,
+      input host_read,
+      input host_write,
+      input host_addr,
+      input host_wdata,
+      output host_rdata,
+      output host_grant
+  );
+  modport host(  // core_ports
+      output host_read,
+      output host_write,
+      output host_addr,
+      output host_wdata,
+      input host_rdata,
+      input host_grant
+  );
+endinterface
