@@ -30,6 +30,8 @@ core sets IFn at the clock edge after the synchronized level first reads 1::
   against both the write at that edge and the write of the following slot.
   A flag may so stay set against a BCF or CLRF in the same slot; the ISR then
   sees it again (a real edge), which is safe, where losing it would not be.
+  For a slot started by RUN or STEP, the edge that ends the request clock
+  plays the boundary's part: a set there, or while halted, is kept.
 * Edges keep setting IF while the core is halted, stepping or faulted.
 * The synchronizer resets to 0: a pin held high through a block reset sets
   its IF once after reset. A core reset (RESET_CORE) clears INTCON and does

@@ -273,7 +273,8 @@ ISA-5       PCL and PCH writes; page wrap; PC wrap
 IRQ-1       each pin; each IE/IF combination with GIE 0 and 1
 IRQ-2       interrupt on a skip, pin edge at each of the 8 phases
 IRQ-3       RETFIE inside with nothing pending, inside with a flag pending, outside
-IRQ-4       IRQ edge in the same clock as an INTCON write
+IRQ-4       IRQ edge against an INTCON write: the set swept clock by clock from before the
+            boundary that starts the writing slot to after its write edge (both limits)
 RUN-1       halt request in each phase; halt on a skip; halt with interrupt entry
 RUN-2       step of each class; step into an interrupt entry; step that faults
 RUN-3       core reset in each phase; boot strap 0 and 1

@@ -1,0 +1,308 @@
+"""Top-level test environment for tb_overseer_seq: clock, reset, UART models on the
+host lines, the program-memory model, state read-back and a frame model that gives
+the expected response of every request."""
+
+import logging
+import random
+
+import cocotb
+from model import frame_model as fm
+from cocotb.clock import Clock
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge, Timer, ValueChange
+from cocotbext.uart import UartSink, UartSource
+
+CLOCK_PS = 27126  # 36.864 MHz
+CLOCK_HALF_PS = CLOCK_PS // 2
+RESPONSE_SLACK_BITS = 80  # idle gap, timeout and processing before a response starts
+
+
+def clock_index(time_ps):
+    """Index of the clock period that contains time_ps (edges at multiples of CLOCK_PS)."""
+    return int(time_ps // CLOCK_PS)
+
+
+def now_ps():
+    return int(round(get_sim_time("ps")))
+
+
+class TopEnv:
+    def __init__(self, dut, ram_banks=2, baud_div=20, seed=1):
+        self.dut = dut
+        self.ram_banks = ram_banks
+        self.baud_div = baud_div
+        self.bit_ps = 16 * baud_div * CLOCK_PS
+        # The UART models run at the rate the simulated clock implies.
+        self.baud = 1e12 / self.bit_ps
+        self.rng = random.Random(seed)
+        self.model = fm.BlockModel(ram_banks, boot_halt=True)
+        self.seq = 0
+        self.rx_buffer = bytearray()
+        self.pending = []
+        self.garbage = bytearray()
+        self.source = None
+        self.sink = None
+
+    # --- bring-up -----------------------------------------------------------
+    async def start(self, boot_halt=1):
+        dut = self.dut
+        dut.line_glitch.value = 0
+        dut.irq.value = 0
+        dut.field_wr_addr.value = 0
+        dut.field_wr_data.value = 0
+        dut.field_wr_strobe.value = 0
+        dut.boot_halt.value = boot_halt
+        dut.host_txd.value = 1
+        # Reset low from time 0, then a real falling edge on the pin: the reset synchronizer
+        # asserts asynchronously on it, so reset is on before the first clock edge whatever
+        # the initial state of its flops.
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        # First rising edge half a period in, after the reset pin is low: no flop or
+        # checker sees a clock before reset.
+        Clock(dut.clk, CLOCK_PS, unit="ps", impl="gpi").start(start_high=False)
+        self.source = UartSource(dut.host_txd, baud=self.baud)
+        self.sink = UartSink(dut.uart_txd, baud=self.baud)
+        # One log line per UART byte would dominate the run time.
+        self.source.log.setLevel(logging.WARNING)
+        self.sink.log.setLevel(logging.WARNING)
+        await self.pin_reset()
+
+    async def pin_reset(self, clocks=10, sync_memories=True):
+        """Reset pin pulse; the model forgets everything the reset clears."""
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, clocks)
+        self.dut.rst_n.value = 1
+        # The receiver detects a start only after a baud tick that saw the line high: the
+        # host waits a little after reset before it sends.
+        await ClockCycles(self.dut.clk, 10)
+        await self.idle_bits(2)
+        self.model.pin_reset()
+        if sync_memories:
+            self.sync_model_memories()
+
+    async def pin_reset_keep_model(self):
+        """Reset pin pulse in operation: RAM and program memory must keep their contents."""
+        await self.pin_reset(sync_memories=False)
+
+    def sync_model_memories(self):
+        """Data RAM is not reset and starts random: the model takes its contents once,
+        so later checks compare every byte."""
+        self.model.ram = self.ram_contents()
+        self.model.prog = self.prog_contents()
+
+    # --- direct views of the memories and pins ---------------------------------
+    def ram_contents(self):
+        storage = self.dut.u_top.u_core.u_data_ram.storage.value
+        bits = storage.to_unsigned()
+        return [(bits >> (8 * word)) & 0xFF for word in range(self.ram_banks * 128)]
+
+    def prog_contents(self):
+        return [int(self.dut.prog_mem[index].value) for index in range(fm.PROG_WORDS)]
+
+    def load_program(self, words, base=0):
+        """Write the program-memory model directly (the core must be halted)."""
+        for offset, word in enumerate(words):
+            self.dut.prog_mem[base + offset].value = word
+            self.model.prog[base + offset] = word
+
+    def fill_program_idle(self):
+        """Every word a jump to itself: the model can follow RUN, STEP and HALT anywhere."""
+        self.load_program([fm.goto(address) for address in range(fm.PROG_WORDS)])
+
+    def mmio_pins(self):
+        value = self.dut.mmio_value.value.to_unsigned()
+        return [(value >> (8 * index)) & 0xFF for index in range(fm.MmioCount)]
+
+    # --- frames -----------------------------------------------------------------
+    def next_seq(self):
+        self.seq = (self.seq + 1) & 0xFF
+        return self.seq
+
+    async def send(self, frame):
+        await self.source.write(frame)
+        await self.source.wait()
+
+    def response_timeout_ps(self, payload_bytes=fm.MaxResponsePayload):
+        return (6 + payload_bytes + RESPONSE_SLACK_BITS // 10 + 1) * 10 * self.bit_ps
+
+    async def receive(self, timeout_ps=None):
+        """Next response frame from the block, or None when none completes in time."""
+        if timeout_ps is None:
+            timeout_ps = self.response_timeout_ps()
+        deadline = now_ps() + int(timeout_ps)
+        while True:
+            self.rx_buffer.extend(self.sink.read_nowait())
+            responses, garbage = fm.split_responses(self.rx_buffer)
+            self.garbage.extend(garbage)
+            assert not garbage, f"bytes outside a response frame: {garbage.hex()}"
+            self.pending.extend(responses)
+            if self.pending:
+                return self.pending.pop(0)
+            remaining = deadline - now_ps()
+            if remaining <= 0:
+                return None
+            await self.sink.wait(timeout=remaining, timeout_unit="ps")
+
+    async def response_start(self, timeout_ps):
+        """Time of the next start bit on uart_txd (the first byte of a response), or None."""
+        line = self.dut.uart_txd
+        if int(line.value) == 0:
+            raise AssertionError("uart_txd is already low: a response is under way")
+        edge = FallingEdge(line)
+        fired = await First(edge, Timer(int(timeout_ps), unit="ps"))
+        return now_ps() if fired is edge else None
+
+    async def expect_silence(self, bits=RESPONSE_SLACK_BITS + 40):
+        """No response within the given number of bit times."""
+        response = await self.receive(bits * self.bit_ps)
+        assert response is None, f"unexpected response {response}"
+
+    async def transact(self, frame, timeout_ps=None):
+        await self.send(frame)
+        return await self.receive(timeout_ps)
+
+    async def command(self, command, payload=b"", expect=None, mmio_lost=False, **frame_args):
+        """Send one request with the next SEQ; check the response against the model."""
+        frame = fm.request(command, self.next_seq(), payload, **frame_args)
+        return await self.frame(frame, expect=expect, mmio_lost=mmio_lost)
+
+    async def frame(self, frame, expect=None, mmio_lost=False):
+        expected = self.model.execute(frame, mmio_lost=mmio_lost)
+        actual = await self.transact(frame)
+        assert fm.response_matches(expected, actual), (
+            f"request {frame.hex()}: expected {expected}, got {actual}")
+        if expect is not None:
+            assert expected.status == expect, (
+                f"test expects status {expect:#x}, model gives {expected}")
+        return actual
+
+    # --- state read-back ------------------------------------------------------
+    async def check_state(self, registers=True, stack=True):
+        """Every byte of RAM, program memory and MMIO, and every core register, as modelled:
+        the memories and pins directly, the registers through the core's observation points
+        and (with registers) through REG_READ (the stack entries too, with stack) and
+        STATUS."""
+        ram = self.ram_contents()
+        for address, (modelled, actual) in enumerate(zip(self.model.ram, ram)):
+            assert modelled is None or modelled == actual, (
+                f"RAM[{address:#05x}] = {actual:#04x}, model {modelled:#04x}")
+        prog = self.prog_contents()
+        for address, (modelled, actual) in enumerate(zip(self.model.prog, prog)):
+            assert modelled is None or modelled == actual, (
+                f"program word {address:#05x} = {actual:#06x}, model {modelled:#06x}")
+        assert self.mmio_pins() == self.model.mmio, (
+            f"MMIO pins {self.mmio_pins()} model {self.model.mmio}")
+        self.check_status_pins()
+        # A running core is always in a jump to itself here: its registers hold still.
+        self.check_observation_points()
+        if registers:
+            await self.command(fm.CmdRegRead, fm.reg_read_payload(fm.DbgRegBase, 14),
+                               expect=fm.StatusAck)
+            if stack:
+                await self.command(fm.CmdRegRead, fm.reg_read_payload(
+                    fm.DbgRegBase + fm.DbgRegStackFirst, 16), expect=fm.StatusAck)
+            await self.command(fm.CmdStatus, expect=fm.StatusAck)
+
+    def check_status_pins(self):
+        dut = self.dut
+        model = self.model
+        pins = (int(dut.core_running.value), int(dut.core_halted.value),
+                int(dut.core_faulted.value), int(dut.fault_code.value))
+        modelled = (int(not model.halted), int(model.halted), int(model.faulted),
+                    model.core.fault_code)
+        assert pins == modelled, f"running/halted/faulted/fault_code {pins}, model {modelled}"
+        if model.faulted:
+            fault_pc = int(dut.u_top.dbg.fault_pc.value)
+            assert fault_pc == model.core.fault_pc, (
+                f"fault PC {fault_pc:#05x}, model {model.core.fault_pc:#05x}")
+
+    def check_observation_points(self):
+        """The architectural registers of the halted core, straight from seq_core."""
+        core = self.dut.u_top.u_core
+        modelled = self.model.core
+        for name, value in (("obs_pc", modelled.pc), ("obs_w", modelled.w),
+                            ("obs_status", modelled.status), ("obs_bank", modelled.bank),
+                            ("obs_fsr", modelled.fsr), ("obs_intcon", modelled.intcon),
+                            ("obs_sp", modelled.sp), ("obs_int_en", modelled.int_en),
+                            ("obs_intreg", modelled.intreg)):
+            actual = int(getattr(core, name).value)
+            assert actual == value, f"{name} = {actual:#x}, model {value:#x}"
+
+    # --- raw line control, for bad characters ----------------------------------
+    async def send_raw_character(self, data, stop_bit=1):
+        """One 8N1 character with a chosen stop bit level, driven directly on the line."""
+        await self.source.wait()
+        line = self.dut.host_txd
+        levels = [0] + [(data >> bit) & 1 for bit in range(8)] + [stop_bit]
+        for level in levels:
+            line.value = level
+            await Timer(self.bit_ps, unit="ps")
+        line.value = 1
+
+    async def send_spaced(self, data, gap_bits):
+        """Bytes with gap_bits idle bit times before each one after the first: start bit to
+        start bit, and so beat to beat, is 10 + gap_bits bit times."""
+        for index, byte in enumerate(bytes(data)):
+            if index:
+                await self.idle_bits(gap_bits)
+            await self.send_raw_character(byte)
+
+    async def send_break(self, bits=24):
+        await self.source.wait()
+        self.dut.host_txd.value = 0
+        await Timer(int(bits * self.bit_ps), unit="ps")
+        self.dut.host_txd.value = 1
+
+    async def idle_bits(self, bits):
+        await Timer(int(round(bits * self.bit_ps)), unit="ps")
+
+
+class EventCounter:
+    """Pulses on each bit of an event vector (mmio_write_event, mmio_read_event) while
+    started: counts per bit, and every pulse's width in clocks."""
+
+    def __init__(self, signal, width):
+        self.signal = signal
+        self.counts = [0] * width
+        self.widths = []
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._watch())
+
+    def stop(self):
+        self.task.cancel()
+
+    async def _watch(self):
+        previous = int(self.signal.value)
+        rise_ps = {}
+        while True:
+            await ValueChange(self.signal)
+            value = int(self.signal.value)
+            for bit in range(len(self.counts)):
+                was, now = previous >> bit & 1, value >> bit & 1
+                if now and not was:
+                    self.counts[bit] += 1
+                    rise_ps[bit] = now_ps()
+                elif was and not now:
+                    self.widths.append(round((now_ps() - rise_ps.pop(bit)) / CLOCK_PS))
+            previous = value
+
+
+async def clock_edges_until(dut, signal, value=1, limit=1000):
+    """Clocks (sampled mid-period) until signal reads value; None if it never does."""
+    for count in range(limit):
+        await FallingEdge(dut.clk)
+        if int(signal.value) == value:
+            return count
+    return None
+
+
+async def rising(signal):
+    await RisingEdge(signal)
+    return now_ps()
