@@ -4,7 +4,7 @@ TOP := overseer_seq_top
 RTL_LIST := rtl/overseer_seq.f
 CHECK_LIST := rtl/overseer_seq_check.f
 SV_FILES := $(shell find rtl tests -name '*.sv' | sort)
-JOBS ?= 4
+JOBS ?= $(shell nproc)
 
 export TMPDIR := /tmp
 

@@ -167,6 +167,9 @@ def main():
     if not benches:
         sys.exit("no benches found")
 
+    # Longest benches first (their time-out is the hint), so that the pool
+    # does not end on one long bench.
+    benches.sort(key=lambda bench: -bench.timeout_s)
     expected = known_failures()
     problems = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -43,7 +43,7 @@ BENCHES = [
         sources=HARNESS,
         parameters={"RAM_BANKS": 2, "BAUD_DIV": 20, "ROM_SYNC_READ": 0},
         seed=5301,
-        timeout_s=900,
+        timeout_s=1500,
     ),
     dict(
         name="top_glitch_b",
@@ -52,6 +52,6 @@ BENCHES = [
         sources=HARNESS,
         parameters={"RAM_BANKS": 2, "BAUD_DIV": 20, "ROM_SYNC_READ": 1},
         seed=5302,
-        timeout_s=900,
+        timeout_s=1500,
     ),
 ]
