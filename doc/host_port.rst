@@ -60,8 +60,8 @@ Sampling and vote
   after start sample 11 of a false start (the start voted 1): hunting resumes
   at once, again as if the line had last been sampled high.
 * Restart: a start bit cannot hold 4 consecutive high samples (one more than
-  the longest isolated glitch). A falling edge after such a run, up to start
-  sample 11, shows that the first edge was a glitch on the idle line: that
+  the longest isolated glitch). A falling edge after such a run, up to and
+  including start sample 11, shows that the first edge was a glitch on the idle line: that
   edge is dropped and the new one becomes sample 0, so the character is not
   sampled up to half a bit early.
 

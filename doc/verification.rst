@@ -81,36 +81,44 @@ next clock. Faults are compared through ``core_faulted``, ``fault_code`` and
 Benches
 =======
 
-=================  =====================  ==============================================================
-bench              level                  checks
-=================  =====================  ==============================================================
-uart_rx            ``uart_rx`` with       all 256 byte values; host baud at -2 %, 0, +2 %; glitches of
-                   ``baud_gen``           1/16, 2/16, 3/16 bit at every sample position of every bit,
-                                          window edges included; false start (low glitch on an idle
-                                          line); framing error; break, with glitches during it; re-arm
-                                          limits (3/16-bit high pulse does not re-arm, 1/2 bit does);
-                                          overrun (ready held low); ``line_active``; reset in the
-                                          middle of a character; random initial state
-uart_tx            ``uart_tx`` with       every byte value against a cocotbext-uart ``UartSink`` at
-                   ``baud_gen``           115200 baud; back-to-back bytes, no idle between characters;
-                                          line high in reset and idle; ``BAUD_DIV`` = 4 and 1023
-crc16              ``crc16``              random streams of 0..64 bytes against ``binascii.crc_hqx``;
-                                          check value 0x29B1; re-initialization between frames
-mmio_regs          ``mmio_regs``          priority for every combination of CPU, host and field writes,
-                                          same and different registers; ``write_lost``; field lost
-                                          pulse; field address outside 22..31; events per strobe and
-                                          timing; combinational reads
-core_isa           ``tb_overseer_seq``,   lock-step against the ISA model through ``obs_*``: directed
-                   RAM_BANKS 1, 2, 16     and random streams, below
-core_control       ``tb_overseer_seq``    interrupts, halts, steps, faults, run control, below; requests
-                                          driven on ``dbg`` inside the top where a clock-exact phase is
-                                          needed
-top_protocol       ``tb_overseer_seq``    frames through cocotbext-uart against the frame model, below
-top_glitch         ``tb_overseer_seq``    glitch target, below
-=================  =====================  ==============================================================
+==============================  ============================  ====================================================
+bench                           level and parameters          checks
+==============================  ============================  ====================================================
+``uart_rx``                     ``uart_rx`` + ``baud_gen``    all 256 byte values; host baud at -2 %, 0, +2 %;
+                                                              glitches of 1..3 samples at every sample position
+                                                              of every bit; false start; framing error; break
+                                                              with glitches; re-arm limits; resume after a stop
+                                                              or false start; restart; overrun; ``line_active``;
+                                                              reset in a character
+``uart_rx_glitch``              ``uart_rx`` + ``baud_gen``    2000 characters with isolated random glitches
+``uart_tx``                     ``uart_tx`` + ``baud_gen``    every byte value against a cocotbext-uart
+                                                              ``UartSink``; back-to-back bytes; idle high in reset
+``uart_baud_div4``, 20, 1023    ``uart_tx`` + ``baud_gen``    tick period and bit time at ``BAUD_DIV`` 4, 20,
+                                                              1023
+``crc16``                       ``crc16``                     every length 0..64 against ``binascii.crc_hqx``;
+                                                              check value 0x29B1; clear between frames
+``mmio_regs``                   ``mmio_regs``                 priority for every combination and alignment of
+                                                              CPU, host and field writes; ``write_lost``; lost
+                                                              pulse; field address outside 22..31; events
+``core_isa_banks1``, 2, 16      ``tb_overseer_seq``,          lock-step against the ISA model through ``obs_*``:
+                                RAM_BANKS 1, 2, 16 (16 with   directed instruction, flag, undefined-code, stack,
+                                synchronous ROM)              RAM-range, INDF and computed-jump programs
+``core_random_banks2``, 16      ``tb_overseer_seq``           random streams, random IRQ edges, a closing fault
+``core_irq_banks1``             ``tb_overseer_seq``           interrupts: IF timing, skip cases, RETFIE, INTCON
+                                                              write window, clocks per instruction
+``core_control_banks2``         ``tb_overseer_seq``           halt, run, step, core reset in each phase; halt
+                                                              on a skip; PCL racing a halt; faults
+``top_commands``                ``tb_overseer_seq``           every command and NAK cause with state read back;
+                                BAUD_DIV 20                   retransmission; busy; reset in a frame; latency
+``top_commands_banks16_sync``   RAM_BANKS 16, synchronous     random command sequences; every legal LEN; halt
+                                ROM, BAUD_DIV 21              latency in all four phases
+``top_races``                   BAUD_DIV 21                   MMIO CPU/host/field races over every alignment;
+                                                              PCL and PCH writes racing a HALT frame
+``top_glitch_a``, ``b``         BAUD_DIV 20, ROM async and    500 glitched frames each (glitch target)
+                                synchronous
+==============================  ============================  ====================================================
 
-Bench names are the suggested ones; ``tests/run.py --list`` prints the real
-set.
+``tests/run.py --list`` prints the set.
 
 Core tests against the ISA model
 --------------------------------
@@ -256,6 +264,8 @@ UART-1      every byte value received, at -2 %, 0, +2 %
 UART-2      glitch of 1, 2 and 3 samples at each vote-window position
 UART-3      false start; framing error; break; re-arm after each
 UART-4      overrun beat; reset during a character
+UART-5      resume as if high after a stop or false start, a glitch running into the next
+            start; restart after a glitch on the idle line, none after a shorter high run
 CRC-1       frames of every legal LEN; LEN > 34
 FRM-1       each NAK code sent
 FRM-2       inter-byte timeout; idle gap restarted by line activity

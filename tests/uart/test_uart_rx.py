@@ -1,6 +1,7 @@
 """uart_rx at BAUD_DIV 20: every byte value, back-to-back, sender at -2 % and +2 %, glitches
-at every sample position, false starts, framing errors, breaks, re-arm limits, overrun,
-line_active and beat timing, reset in a character and the idle line after reset.
+at every sample position, hunting resumed after stop sample 11 with a glitch running into
+the next start, the restart rule, false starts, framing errors, breaks, re-arm limits,
+overrun, line_active and beat timing, reset in a character and the idle line after reset.
 Expected beats come from what the test put on the line, per the specification's 8N1
 rules; the sample grid is known by starting characters at a fixed phase to the tick."""
 
@@ -25,6 +26,11 @@ BAUD_TOLERANCE = 0.02
 STOP_VOTE_LAST = 9 * OVERSAMPLE + 11
 STOP_LAST = 9 * OVERSAMPLE + 15
 FALSE_START_LAST = 11
+CHARACTER_SAMPLES = CHARACTER_BITS * OVERSAMPLE
+# Hunting resumes at this sample, right after stop sample 11.
+FIRST_HUNTING_SAMPLE = STOP_VOTE_LAST + 1
+# High samples in a row that a start bit cannot hold; a falling edge after them restarts.
+RESTART_HIGH_RUN = 4
 # The beat of a free-running character comes with the stop-bit vote.
 BEAT_EARLIEST_BITS = 9.5
 BEAT_LATEST_BITS = 10.5
@@ -98,6 +104,16 @@ async def aligned_edge(dut):
     await RisingEdge(dut.baud_tick)
     await Timer(BAUD_DIV // 2 * CLOCK_PS + CLOCK_PS // 2, unit="ps")
     return TickGrid(now_ps())
+
+
+def expect_offered_at(beat, grid, sample, what):
+    """The beat is offered in the clocks right after the tick of the given sample; the
+    monitor records it half a clock later, at a falling edge."""
+    offered_ps = beat.time_ps - CLOCK_PS // 2
+    assert grid.sample_ps(sample) < offered_ps <= grid.sample_ps(sample) + SLACK_PS, (
+        f"{what}: beat offered {(offered_ps - grid.sample_ps(0)) / TICK_PS:.2f} ticks after line sample 0,"
+        f" due just after sample {sample}"
+    )
 
 
 @cocotb.test()
@@ -218,11 +234,7 @@ async def test_timing_on_the_tick_grid(dut):
         active.stop()
         beats = monitor.take()
         expect_good_beats(beats, [value])
-        # The monitor samples at falling edges: half a clock after the beat is offered.
-        offered_ps = beats[0].time_ps - CLOCK_PS // 2
-        assert grid.sample_ps(STOP_VOTE_LAST) < offered_ps <= grid.sample_ps(STOP_VOTE_LAST) + SLACK_PS, (
-            f"beat of {value:#04x} offered {(offered_ps - grid.sample_ps(0)) / TICK_PS:.2f} ticks after sample 0"
-        )
+        expect_offered_at(beats[0], grid, STOP_VOTE_LAST, f"character {value:#04x}")
         assert len(active.edges) == 2, f"line_active edges {active.edges}"
         (rise_ps, _), (fall_ps, _) = active.edges
         assert grid.sample_ps(0) <= rise_ps <= grid.sample_ps(0) + SLACK_PS, "line_active does not rise at sample 0"
@@ -275,6 +287,149 @@ async def test_next_start_right_after_stop_sample_11(dut):
         await drive_character(dut.host_txd, value, BIT_PS)
         await Timer(BIT_PS, unit="ps")
         expect_good_beats(monitor.take(), [value])
+
+
+@cocotb.test()
+async def test_stop_glitch_running_into_next_start(dut):
+    """Two characters back-to-back; a low glitch of 1, 2 or 3 samples ends the first stop
+    bit and runs straight into the second start bit (glitch end = start edge). A high
+    glitch of 0..3 samples at the first start edge delays the first detection, and the
+    resume point with it, by as many samples, so the stop glitch can cover the first
+    hunting tick and stop sample 11. Hunting resumes as if the line had last been sampled
+    high, so the second start is detected at the first hunting tick at which the line is
+    low: both characters are received, no framing error, each beat on its own grid."""
+    rng = random.Random(1156)
+    monitor = await start_receiver(dut)
+    await clocks(dut, 30)
+    pairs = [(0x55, 0xAA), (0x00, 0xFF), (0xFF, 0x00), (0xA5, 0x5A), (0x01, 0x80), (0xFE, 0x7F)]
+    pairs += [(rng.randrange(256), rng.randrange(256)) for _ in range(3)]
+    failures = []
+    cases = 0
+    for first_value, second_value in pairs:
+        for start_delay in range(4):
+            for width in (1, 2, 3):
+                cases += 1
+                grid = await aligned_edge(dut)
+                # Offsets from the first start edge, in ticks; the second start edge is at
+                # CHARACTER_SAMPLES.
+                glitches = [((CHARACTER_SAMPLES - width) * TICK_PS, width * TICK_PS)]
+                if start_delay:
+                    glitches.append((0, start_delay * TICK_PS))
+                glitch_task = cocotb.start_soon(drive_glitches(dut.line_glitch, glitches, grid.edge_ps))
+                await drive_character(dut.host_txd, first_value, BIT_PS)
+                await drive_character(dut.host_txd, second_value, BIT_PS)
+                await Timer(2 * BIT_PS, unit="ps")
+                await glitch_task
+                beats = monitor.take()
+                first_detect = start_delay
+                second_detect = max(first_detect + FIRST_HUNTING_SAMPLE, CHARACTER_SAMPLES - width)
+                case = (
+                    f"{first_value:#04x} {second_value:#04x}, first start {start_delay} samples late,"
+                    f" stop glitch of {width} samples (second start due at sample {second_detect})"
+                )
+                try:
+                    expect_good_beats(beats, [first_value, second_value])
+                    expect_offered_at(beats[0], grid, first_detect + STOP_VOTE_LAST, f"{case}, first")
+                    expect_offered_at(beats[1], grid, second_detect + STOP_VOTE_LAST, f"{case}, second")
+                except AssertionError as error:
+                    failures.append(f"{case}: {error}")
+    assert not failures, f"{len(failures)} of {cases} pairs wrong: " + "; ".join(failures[:8])
+
+
+# Noise on the idle line, one level a sample from the first falling edge: the start vote
+# (samples 5..11) is 1, no high run is long enough to restart, and sample 11 is low.
+FALSE_START_NOISE = [
+    [0, 1, 1, 1, 0, 1, 1, 1, 0, 1, 1, 0],
+    [0, 0, 1, 1, 1, 0, 1, 1, 1, 0, 1, 0],
+]
+
+
+@cocotb.test()
+async def test_false_start_low_at_sample_11_into_next_start(dut):
+    """A false start whose sample 11 is low and whose line stays low into a real start
+    bit at sample 12: hunting resumes after sample 11 as if the line had last been high,
+    so sample 12 is the new start edge and the character is received on its grid."""
+    monitor = await start_receiver(dut)
+    await clocks(dut, 30)
+    failures = []
+    cases = 0
+    for pattern in FALSE_START_NOISE:
+        for value in (0x55, 0xAA, 0x00, 0xFF):
+            cases += 1
+            grid = await aligned_edge(dut)
+            for level in pattern:
+                dut.host_txd.value = level
+                await Timer(TICK_PS, unit="ps")
+            await drive_character(dut.host_txd, value, BIT_PS)
+            await Timer(2 * BIT_PS, unit="ps")
+            beats = monitor.take()
+            case = f"{value:#04x} after the noise {pattern}"
+            try:
+                expect_good_beats(beats, [value])
+                expect_offered_at(beats[0], grid, len(pattern) + STOP_VOTE_LAST, case)
+            except AssertionError as error:
+                failures.append(f"{case}: {error}")
+    assert not failures, f"{len(failures)} of {cases} characters wrong: " + "; ".join(failures[:8])
+
+
+@cocotb.test()
+async def test_restart_after_glitch_on_idle_line(dut):
+    """A low glitch of 1..3 samples on the idle line, then 4 or more high samples, then a
+    real character whose start edge falls up to start sample 11 of the glitch: the
+    glitch's edge is dropped and the new edge is sample 0, so the character is received
+    and its beat comes on the new edge's grid (not up to half a bit early)."""
+    rng = random.Random(411)
+    monitor = await start_receiver(dut)
+    await clocks(dut, 30)
+    failures = []
+    cases = 0
+    for glitch in (1, 2, 3):
+        for high_run in range(RESTART_HIGH_RUN, FALSE_START_LAST - glitch + 1):
+            restart = glitch + high_run  # the real start edge, in samples of the glitch
+            for value in (0x55, 0xAA, rng.randrange(256)):
+                cases += 1
+                grid = await aligned_edge(dut)
+                await drive_low(dut.host_txd, glitch * TICK_PS)
+                await Timer(high_run * TICK_PS, unit="ps")
+                await drive_character(dut.host_txd, value, BIT_PS)
+                await Timer(2 * BIT_PS, unit="ps")
+                beats = monitor.take()
+                case = f"{value:#04x} after a glitch of {glitch} samples and {high_run} high samples"
+                try:
+                    expect_good_beats(beats, [value])
+                    expect_offered_at(beats[0], grid, restart + STOP_VOTE_LAST, case)
+                except AssertionError as error:
+                    failures.append(f"{case}: {error}")
+    assert not failures, f"{len(failures)} of {cases} restarts wrong: " + "; ".join(failures[:8])
+
+
+@cocotb.test()
+async def test_no_restart_on_a_short_high_run(dut):
+    """A high glitch of 1..3 samples inside a real start bit, its falling edge up to start
+    sample 11: fewer than 4 high samples, so the first edge stays sample 0 and the beat
+    comes on its grid."""
+    monitor = await start_receiver(dut)
+    await clocks(dut, 30)
+    failures = []
+    cases = 0
+    for width in range(1, RESTART_HIGH_RUN):
+        for first in range(1, FALSE_START_LAST - width + 1):
+            value = 0x55 if first % 2 else 0xAA
+            cases += 1
+            grid = await aligned_edge(dut)
+            glitch = [(first * TICK_PS, width * TICK_PS)]
+            glitch_task = cocotb.start_soon(drive_glitches(dut.line_glitch, glitch, grid.edge_ps))
+            await drive_character(dut.host_txd, value, BIT_PS)
+            await Timer(2 * BIT_PS, unit="ps")
+            await glitch_task
+            beats = monitor.take()
+            case = f"{value:#04x} with start samples {first}..{first + width - 1} high"
+            try:
+                expect_good_beats(beats, [value])
+                expect_offered_at(beats[0], grid, STOP_VOTE_LAST, case)
+            except AssertionError as error:
+                failures.append(f"{case}: {error}")
+    assert not failures, f"{len(failures)} of {cases} characters wrong: " + "; ".join(failures[:8])
 
 
 def glitch_sweep():

@@ -16,20 +16,40 @@ maintenance port with a framed, CRC-checked command protocol.
 
 The specification is in `doc/` (start at `doc/index.rst`).
 
-## Status
+## What works
 
-See "What works" below and the known-issues list in `doc/verification.rst`.
+Every unit of the specification is in RTL, wired into `overseer_seq_top` with
+its bound checker, and run by `make test` at unit and top level:
+
+- the core: all instructions of the specification's table in four clocks each,
+  MOVLB banking, INDF/FSR, the SFR file, computed jumps through PCL/PCH, the
+  8-level stack, four IRQ pins with vector 0x008 and RETFIE, the five faults,
+  and run control (boot strap, HALT, RUN, STEP, RESET_CORE);
+- the UART receiver (16x oversampling, 7-sample vote at mid-bit, false-start
+  rejection, framing error, break, overrun) and transmitter;
+- the frame protocol with CRC-16: all twelve commands, every NAK cause,
+  inter-byte timeout, idle gap, retransmission and busy;
+- the ten MMIO registers with CPU > host > field priority, and the
+  program-memory port for loading and reading program words while halted.
+
+The measured targets are printed by `make test` on lines marked `FIGURE`
+(clocks per instruction, halt latency, command latency, baud tolerance, glitch
+target). `make lint` and `make elab` are clean. Not built yet: the coverage,
+formal and mutation targets, and a signed-off layout; these and every other
+open point are in the known-issues list at the end of `doc/verification.rst`.
 
 ## Build and test
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11.
-The test command, as CI runs it:
+The test command:
 
-    .ci/run
+    make lint test elab
 
-It creates `build/venv`, installs the pinned Python packages of
-`tests/requirements.txt` (cocotb 2.1.0, cocotbext-uart 0.1.4, pytest), then runs
-`make lint test elab`. The targets one by one:
+`.ci/run` runs it as CI does: it creates `build/venv`, installs the pinned
+Python packages of `tests/requirements.txt` there (cocotb 2.1.0,
+cocotbext-uart 0.1.4, and pytest, which cocotb imports), checks that the tools
+are on PATH, and runs the command above with that venv's Python. The targets
+one by one:
 
 | target | what it checks |
 |---|---|
@@ -37,6 +57,7 @@ It creates `build/venv`, installs the pinned Python packages of
 | `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
 | `make elab` | Yosys reads the design as synthesis does (no checkers) at RAM_BANKS 2 and 16: no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
+| `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`); outside CI, see the known issues for its state. |
 
 ## Layout
 
@@ -55,3 +76,6 @@ It creates `build/venv`, installs the pinned Python packages of
 | `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), test programs (`tests/cases/`) |
 | `doc/` | the specification |
 | `scripts/elab.tcl` | the Yosys elaboration check |
+| `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
+| `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
+| `tests/tb/sim.vlt` | simulation-only Verilator control file (nets the core benches force) |
