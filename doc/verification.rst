@@ -243,7 +243,7 @@ this document.
      - 36.864 MHz, no negative slack
      - stock OpenROAD flow
      - make pnr
-     - not run
+     - global route only (known issues)
 
 Glitch target: at ``BAUD_DIV`` = 20 and 115200 baud, at least 1000 frames on
 fixed seeds, each carrying isolated glitches (the line inverted for 1/16 to
@@ -318,7 +318,8 @@ elab``, aiming at ten minutes.
 Known issues
 ============
 
-Each failing test listed in ``tests/known_failures.txt`` also appears here.
+Each failing test listed in ``tests/known_failures.txt`` also appears here;
+today that file lists none (``make test`` passes all 20 benches, 158 tests).
 
 .. list-table::
    :header-rows: 1
@@ -327,14 +328,55 @@ Each failing test listed in ``tests/known_failures.txt`` also appears here.
    * - issue
      - reason
    * - coverage target (90 % of lines and branches, the cover points above)
-     - not built yet
+       not measured; the cover points are named but not collected
+     - not built yet; ``cmd_exec`` has three branches that no top-level
+       stimulus can reach (unknown command in its execute state, a STEP the
+       core refuses, the state-case default), which will need exclusions
    * - formal target (SymbiYosys proofs of the key control properties)
      - not built yet
    * - mutation target (30 one-line RTL faults)
-     - not built yet
+     - not built yet; single faults were only tried by hand on copies, for
+       ``uart_rx``, ``cmd_exec`` and the core checkers
+   * - layout: ``make pnr`` reached global route, not a finished route.
+       Measured on the RTL of this release's first integration (before the
+       interrupt-window, receiver-resume and ``cmd_exec`` clean-up changes):
+       11,970 cells, worst setup slack +10.57 ns at the slow corner
+       (27.127 ns clock), no setup or hold violation at either corner after
+       global route
+     - detailed route did not finish within the working session; no router
+       DRC, final timing or gate-level simulation of the netlist yet
+   * - ``.ci/run`` on a clean clone took 14 min 13 s on this 8-core machine
+       (``make test`` is most of it), against the aim of ten minutes
+     - the top-level benches simulate about 1 ms of block time per second;
+       the two glitch benches (500 frames each) and ``top_commands`` take
+       10 to 12 minutes each
    * - at most one busy NAK can be owed; a further frame completing while one
        is owed is dropped without a response
      - documented limitation of ``cmd_exec``: it stores one busy SEQ
-   * - gate-level simulation and layout (``make pnr``) not run
-     - the flow target and its settings are not in the repository yet;
-       timing at 36.864 MHz on sky130hd is unverified
+   * - through HALT frames, the halt request meets every core phase only at a
+       ``BAUD_DIV`` that is not a multiple of 4; at 20 every frame meets Q2
+     - UART beats and core phases are both locked to the clock; the
+       four-phase figure comes from ``top_commands_banks16_sync`` (BAUD_DIV
+       21) and from ``core_control_banks2`` (requests on ``dbg``)
+   * - checkers ignore the clock edge at simulation time 0
+     - with random initial state Verilator can evaluate an edge at time 0
+       before the reset reaches the flops; every checker has
+       ``disable iff (... || $time == 0)``
+   * - checkers use ``$past`` only on whole vectors declared outside a
+       generate loop
+     - Verilator 5.052 evaluates ``$past`` of a net declared inside a
+       ``for (genvar ...)`` block on the first iteration's net
+   * - ``seq_core`` reads members of its own interface instances for the
+       flat-port RAM wrapper ``u_data_ram`` and for the ``obs_*`` taps,
+       not through a modport
+     - a module cannot use a modport of an interface it instantiates without
+       a submodule; the RAM wrapper has flat ports by the library's rule and
+       the taps are named by this plan
+   * - a checker assertion due in the clocks after a failing test's last
+       check is not evaluated
+     - a failing test ends at its first mismatch and the next test starts
+       with a reset
+   * - glitches combined with a +/-2 % baud error are not measured, and the
+       receiver unit tests place edges half a tick before a tick only
+     - this specification gives no target for the combination; other edge
+       phases come only from the random glitch benches
