@@ -84,9 +84,8 @@ overrun         a character or error completes       the waiting beat stays; the
 * A beat is offered from the clock after the tick of stop sample 11 and held
   until ``ready`` (valid/ready; data holds).
 * After a framing error or a break the receiver waits for the line to be high
-  before it re-arms. Its filter is the designer's, with two limits: a high
-  pulse of up to 3/16 bit does not re-arm it, a high level of 8 ticks (1/2 bit)
-  does.
+  before it re-arms: 8 consecutive high samples (1/2 bit) re-arm it, so a
+  high pulse of up to 3/16 bit does not.
 * ``line_active`` = 1 from start detection to the end of the stop bit
   (sample 15), through a false start until sample 11, and while waiting to
   re-arm.
