@@ -337,14 +337,15 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
    * - mutation target (30 one-line RTL faults)
      - not built yet; single faults were only tried by hand on copies, for
        ``uart_rx``, ``cmd_exec`` and the core checkers
-   * - layout: ``make pnr`` reached global route, not a finished route.
-       Measured on the RTL of this release's first integration (before the
-       interrupt-window, receiver-resume and ``cmd_exec`` clean-up changes):
-       11,970 cells, worst setup slack +10.57 ns at the slow corner
-       (27.127 ns clock), no setup or hold violation at either corner after
-       global route
-     - detailed route did not finish within the working session; no router
-       DRC, final timing or gate-level simulation of the netlist yet
+   * - layout: ``make pnr`` has not finished. Measured on the RTL of this
+       release's first integration (before the interrupt-window,
+       receiver-resume and ``cmd_exec`` clean-up changes): 11,970 cells;
+       after global route, worst setup slack +10.57 ns at the slow corner
+       (27.127 ns clock) and no setup or hold violation at either corner;
+       detailed route reached 0 violations, then the run was stopped by its
+       time limit in the antenna-repair re-route
+     - the flow takes over an hour here; no finished route, final timing,
+       router DRC report or gate-level simulation of the netlist yet
    * - ``.ci/run`` on a clean clone took 14 min 13 s on this 8-core machine
        (``make test`` is most of it), against the aim of ten minutes
      - the top-level benches simulate about 1 ms of block time per second;
