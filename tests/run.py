@@ -29,17 +29,12 @@ VERILATOR_ARGS = [
 
 
 def file_list(path):
-    """Source files of a repository-relative file list, nested -f lists expanded."""
-    sources = []
-    for line in (REPO / path).read_text().splitlines():
-        line = line.strip()
-        if not line or line.startswith("#"):
-            continue
-        if line.startswith("-f "):
-            sources += file_list(line[3:].strip())
-        else:
-            sources.append(REPO / line)
-    return sources
+    """Source files of a repository-relative file list, by scripts/filelist.sh."""
+    listed = subprocess.run(
+        [str(REPO / "scripts" / "filelist.sh"), path],
+        cwd=REPO, capture_output=True, text=True, check=True,
+    )
+    return [REPO / line for line in listed.stdout.splitlines()]
 
 
 DESIGN_SOURCES = file_list("rtl/overseer_seq.f") + file_list("rtl/overseer_seq_check.f")

@@ -141,7 +141,7 @@ module cmd_exec
   // Debug port
   logic halt_pulse_q;
   logic halt_pulse_d;
-  logic halt_request;  // drives dbg.halt_req
+  logic halt_request;  // drives dbg.halt_req; the bound checker reads it here
   logic run_req_q;
   logic run_req_d;
   logic step_req_q;

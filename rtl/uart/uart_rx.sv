@@ -224,7 +224,8 @@ module uart_rx
 
   // prev_sample resets low: out of reset a start needs a tick that has seen
   // the line high, so a reset inside a character does not start on its
-  // low bits. After a false start or while re-arming it follows the line.
+  // low bits. After a stop or a false start voted high it is set high (see
+  // Stop tail); while re-arming it follows the line.
   always_ff @(posedge clk) begin
     if (rst) begin
       state_q       <= RX_IDLE;
