@@ -37,7 +37,8 @@ def file_list(path):
     return [REPO / line for line in listed.stdout.splitlines()]
 
 
-DESIGN_SOURCES = file_list("rtl/overseer_seq.f") + file_list("rtl/overseer_seq_check.f")
+# The sequencer's design and checker lists; a companion block's bench names its own.
+SEQUENCER_LISTS = ["rtl/overseer_seq.f", "rtl/overseer_seq_check.f"]
 
 
 @dataclass
@@ -48,6 +49,7 @@ class Bench:
     folder: Path
     sources: list = field(default_factory=list)  # testbench sources, repo-relative
     parameters: dict = field(default_factory=dict)
+    file_lists: list = field(default_factory=lambda: list(SEQUENCER_LISTS))  # design + checkers
     seed: int = 1
     timeout_s: int = 900
 
@@ -89,7 +91,8 @@ def run_one(bench):
     runner = get_runner("verilator")
     build_dir = BUILD / bench.name
     runner.build(
-        sources=DESIGN_SOURCES + [REPO / source for source in bench.sources],
+        sources=[source for path in bench.file_lists for source in file_list(path)]
+        + [REPO / source for source in bench.sources],
         hdl_toplevel=bench.toplevel,
         build_args=VERILATOR_ARGS,
         parameters=bench.parameters,
