@@ -45,4 +45,7 @@ Where this specification departs from a reference document it says so
 .. include:: control.rst
 .. include:: host_port.rst
 .. include:: mmio.rst
+.. include:: companion.rst
+.. include:: mmio_bridge.rst
+.. include:: wdt.rst
 .. include:: verification.rst

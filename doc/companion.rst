@@ -1,0 +1,142 @@
+================
+Companion blocks
+================
+
+A companion block is a separate IP beside the sequencer: its own directory
+under ``rtl/``, its own file list, a top with flat ports, its own chapter
+here, its own model, benches and bound checkers. It is usable without the
+sequencer and shares only the ``rtl/lib`` wrappers and the register port
+defined below. The sequencer's top does not change for any of them.
+
+==========================  =========================================  ==========================
+block                       does                                       chapter
+==========================  =========================================  ==========================
+``mmio_bridge``             lets a sequencer program reach the         `MMIO bridge`_
+                            register ports of up to four companion
+                            blocks through four MMIO registers
+``overseer_wdt``            windowed watchdog on its own clock         `Windowed watchdog`_
+==========================  =========================================  ==========================
+
+Register port
+=============
+
+Every companion block has one register port: a synchronous 8-bit port on the
+block's ``clk``. The block is the port's *slave*; the master is
+``mmio_bridge`` or a bench.
+
+==============  =====  ==========  ===================================================
+signal          width  direction   meaning
+==============  =====  ==========  ===================================================
+``addr``        4..6   to slave    register address; the width ``ADDR_WIDTH`` is the
+                                   block's (the watchdog uses 4)
+``wdata``       8      to slave    write data, valid with ``write``
+``write``       1      to slave    write strobe: one clock = one write
+``read``        1      to slave    read strobe: one clock = one read
+``rdata``       8      to master   read data, valid in the clock of ``read``;
+                                   0 in every clock without ``read``
+==============  =====  ==========  ===================================================
+
+Protocol
+--------
+
+* A write lands at the rising edge that ends its strobe clock. A read is
+  combinational: ``rdata`` shows the addressed register during the strobe
+  clock, and a read's side effect (if the register has one) happens at the
+  edge that ends the strobe clock.
+* Strobes may come in every clock, back to back. A read in the clock after a
+  write sees the written value; a read in the clock of a write to the same
+  register is not possible, because the master never raises ``write`` and
+  ``read`` in the same clock (the port checker asserts this).
+* ``addr`` and ``wdata`` matter only in a strobe clock.
+* An address that no register decodes reads 0 and ignores writes; a read of
+  it has no side effect.
+* ``rdata`` is 0 outside read strobes, so that a master may OR several
+  slaves' read data.
+* Each register's table says whether a read has a side effect; registers
+  without that note have none.
+
+Timing, one column per clock (``write`` to register A1, then ``read`` of A2,
+then ``read`` of A1)::
+
+   clock           0        1        2        3
+   addr            A1       A2       A1       x
+   wdata           D1       x        x        x
+   write           1        0        0        0
+   read            0        1        1        0
+   rdata           0        R(A2)    D1       0
+   register A1     old      D1       D1       D1
+
+Flat-port naming at a companion top
+-----------------------------------
+
+* The register port's clock and reset are ``clk`` and ``rst_n`` (active low,
+  asynchronous from outside, conditioned inside the block by a
+  ``reset_sync``); its signals are ``reg_addr``, ``reg_wdata``,
+  ``reg_write``, ``reg_read`` and ``reg_rdata``.
+* A second clock domain is named by its clock, ``<domain>_clk``, with its own
+  reset ``<domain>_rst_n``; every port of that domain starts with
+  ``<domain>_`` (the watchdog's ``wdt_clk``, ``wdt_rst_n``, ``wdt_trip``).
+* A master of register ports (the bridge) names its side ``tgt_addr``,
+  ``tgt_wdata``, ``tgt_write[k]``, ``tgt_read[k]`` and
+  ``tgt_rdata[8*k +: 8]`` for target k; ``tgt_addr`` and ``tgt_wdata`` are
+  shared by all targets.
+* Ports that connect to the sequencer keep the sequencer's pin names
+  (``mmio_value``, ``mmio_write_event``, ``field_wr_addr``, ``field_wr_data``,
+  ``field_wr_strobe``, ``field_wr_lost``, ``core_halted``).
+
+Inside a block the port is the interface ``reg_port_if`` (parameter
+``ADDR_WIDTH``) with modports ``master``, ``slave`` and ``monitor``; the
+shared widths are in the package ``reg_port_pkg`` (``RegDataWidth`` = 8,
+``RegAddrWidthMin`` = 4, ``RegAddrWidthMax`` = 6). The checker
+``reg_port_checker`` asserts the protocol rules above at each companion top.
+
+Clock-domain crossings
+======================
+
+The library holds every synchronizing structure; a block instantiates them
+and writes none of its own.
+
+=================  ================================================================
+wrapper            use
+=================  ================================================================
+``sync_2ff``       a level (1 or more independent bits) into a clock domain
+``reset_sync``     an asynchronous reset, asserted at once, released after two
+                   clocks of the domain
+``cdc_handshake``  a word from one domain to another with a four-phase
+                   request/acknowledge handshake, each direction through a
+                   ``sync_2ff``
+=================  ================================================================
+
+cdc_handshake
+-------------
+
+::
+
+   src_clk domain                                  dst_clk domain
+   src_valid --+                                   
+   src_data ---+--> data_q ======================> dst_data (= data_q)
+               +--> req_q ---> sync_2ff (dst) ---> req_sync --+--> ack_q
+                                                              +--> dst_valid =
+   src_busy <-- req_q | ack_sync <--- sync_2ff (src) <--- ack_q     req_sync & ~ack_q
+
+* Source: ``src_valid`` in a clock with ``src_busy`` = 0 loads ``data_q``
+  and raises ``req_q`` at the edge that ends that clock. ``src_valid`` while
+  ``src_busy`` = 1 is ignored (the checker asserts that the user does not do
+  it). ``req_q`` falls at the first edge at which the synchronized
+  acknowledge is 1; ``src_busy`` = ``req_q`` or synchronized acknowledge.
+  ``data_q`` changes only when ``src_busy`` = 0.
+* Destination: ``ack_q`` follows the synchronized request one clock later;
+  ``dst_valid`` is 1 for exactly one destination clock, and ``dst_data`` is
+  stable from at least one destination clock before ``dst_valid`` until the
+  handshake is over. The user acts on ``dst_valid`` at the edge that ends it.
+* Latency, counted from the source edge that raises ``req_q``: the
+  destination acts at its third rising edge after it (a fourth if the first
+  stage goes metastable and resolves to 0). ``src_busy`` lasts at most
+  6 destination + 5 source clock periods (8 + 7 with metastability at each of
+  the four synchronizer stages).
+* Reset: ``src_rst`` clears ``req_q`` and ``data_q``; ``dst_rst`` clears
+  ``ack_q``; each ``sync_2ff`` is reset in its own domain. A block resets
+  both sides whenever either domain is reset (see the watchdog's reset
+  table), so that a request cut short by a reset is flushed from the
+  synchronizer and cannot be delivered later with changing data: a transfer
+  in flight at such a reset is delivered once, whole, or not at all.
