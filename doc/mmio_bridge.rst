@@ -113,7 +113,8 @@ bit    name         meaning
 7      DONE         always 1 in the status byte
 6      LOST         READ: the RDATA write lost ``RETRY_LIMIT`` + 1 times; RDATA is stale
 5      BAD_CMD      unknown command or target out of range; nothing was accessed
-4      OVERRUN      a CMD write came while this command was in progress; it was dropped
+4      OVERRUN      a CMD write event came while this command was in progress, up to
+                    and including the clock of this status strobe; it was dropped
 3..0   \-           0
 =====  ===========  ========================================================
 

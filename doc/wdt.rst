@@ -143,8 +143,8 @@ between the two bytes. Each KEY write is judged in the clk domain:
 ===============================================  ======================================
 condition at the KEY write                       result
 ===============================================  ======================================
-STATUS.ENABLED = 0, or TRIPPED = 1, or a bad     ignored
-key is already pending
+the snapshot shows the watchdog not enabled or   ignored
+tripped, or a bad key is already pending
 BUSY = 1                                         bad key
 ARMED = 0 and byte = 0x5A                        ARMED := 1
 ARMED = 0 and byte /= 0x5A                       bad key
@@ -215,8 +215,8 @@ Outputs
 * ``wdt_trip``: 1 from the trip edge until ``wdt_rst_n``.
 * ``wdt_reset_req``: 1 for exactly ``ResetPulseCycles`` = 16 ``wdt_clk``
   clocks, starting with the clock after the trip edge; once per trip.
-* ``trip`` and CAUSE (clk copy): set from the first snapshot that shows the
-  trip, together, and held until ``rst_n``. After ``rst_n`` they are set
+* ``trip`` and CAUSE (clk copy): set together in the clock after the first
+  snapshot that shows the trip arrives, and held until ``rst_n``. After ``rst_n`` they are set
   again from the next snapshot if the watchdog domain is still tripped.
 * ``wdt_warn``: 1 while the watchdog is in the open window with at most W
   ticks left (O - COUNT <= W), W /= 0. It rises at the tick that leaves W
@@ -255,9 +255,10 @@ bad-key flag        clk -> wdt    sync_2ff         trip at the 3rd ``wdt_clk`` e
 ``core_halted``     pin -> wdt    sync_2ff         the 3rd ``wdt_clk`` edge after a change is the first
                                                    to use the new value
 status snapshot     wdt -> clk    cdc_handshake    free running: refreshed at least every 6 ``clk`` +
-                                                   6 ``wdt_clk`` periods; what STATUS, COUNT and
-                                                   ``trip`` show is the watchdog state of an edge at
-                                                   most 9 ``clk`` + 6 ``wdt_clk`` periods earlier
+                                                   6 ``wdt_clk`` periods; what STATUS and COUNT
+                                                   show is the watchdog state of an edge at most
+                                                   9 ``clk`` + 6 ``wdt_clk`` periods earlier;
+                                                   ``trip`` and CAUSE follow one ``clk`` later
 resets              pins          reset_sync       asserted at once, released at the 2nd edge of the
                                                    domain's clock after the pin rises
 ==================  ============  ===============  =================================================

@@ -1,0 +1,158 @@
+// overseer_wdt: windowed watchdog. Register port on clk; counter and window
+// logic on wdt_clk, asynchronous to it. Flat pins; every crossing is an
+// rtl/lib wrapper, and a reset of either domain also resets the crossings.
+module overseer_wdt
+  import reg_port_pkg::*;
+  import wdt_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,          // register domain, asynchronous, active low
+    input  logic [WdtAddrWidth-1:0] reg_addr,
+    input  logic [RegDataWidth-1:0] reg_wdata,
+    input  logic                    reg_write,
+    input  logic                    reg_read,
+    output logic [RegDataWidth-1:0] reg_rdata,
+    output logic                    trip,           // clk copy, latched until rst_n
+    input  logic                    wdt_clk,
+    input  logic                    wdt_rst_n,      // watchdog domain, asynchronous, active low
+    input  logic                    enable_strap,   // asynchronous, 1 enables
+    input  logic                    core_halted,    // asynchronous, from the sequencer
+    output logic                    wdt_trip,       // latched until wdt_rst_n
+    output logic                    wdt_reset_req,  // ResetPulseCycles wdt_clk clocks
+    output logic                    wdt_warn
+);
+
+  // ---------------------------------------------------------------------------
+  // Resets: one per domain, and one for the crossings asserted by either pin
+  // ---------------------------------------------------------------------------
+  logic rst;
+  logic wdt_rst;
+  logic cross_rst_n;
+  logic cross_rst;
+  logic wdt_cross_rst;
+  logic snapshot_busy;
+
+  assign cross_rst_n = rst_n && wdt_rst_n;
+
+  reset_sync u_rst_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst        (rst)
+  );
+
+  reset_sync u_wdt_rst_sync (
+      .clk        (wdt_clk),
+      .rst_n_async(wdt_rst_n),
+      .rst        (wdt_rst)
+  );
+
+  reset_sync u_cross_rst_sync (
+      .clk        (clk),
+      .rst_n_async(cross_rst_n),
+      .rst        (cross_rst)
+  );
+
+  reset_sync u_wdt_cross_rst_sync (
+      .clk        (wdt_clk),
+      .rst_n_async(cross_rst_n),
+      .rst        (wdt_cross_rst)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register domain
+  // ---------------------------------------------------------------------------
+  reg_port_if #(.ADDR_WIDTH(WdtAddrWidth)) port ();
+  wdt_regs_if regs_link ();
+  wdt_core_if core_link ();
+
+  assign port.addr  = reg_addr;
+  assign port.wdata = reg_wdata;
+  assign port.write = reg_write;
+  assign port.read  = reg_read;
+  assign reg_rdata  = port.rdata;
+
+  wdt_regs u_regs (
+      .clk      (clk),
+      .rst      (rst),
+      .cross_rst(cross_rst),
+      .port     (port),
+      .link     (regs_link)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Crossings
+  // ---------------------------------------------------------------------------
+  cdc_handshake #(
+      .WIDTH($bits(wdt_event_t))
+  ) u_event_cdc (
+      .src_clk  (clk),
+      .src_rst  (cross_rst),
+      .src_valid(regs_link.event_valid),
+      .src_data (regs_link.event_word),
+      .src_busy (regs_link.event_busy),
+      .dst_clk  (wdt_clk),
+      .dst_rst  (wdt_cross_rst),
+      .dst_valid(core_link.event_valid),
+      .dst_data (core_link.event_word)
+  );
+
+  sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_bad_key_sync (
+      .clk     (wdt_clk),
+      .rst     (wdt_cross_rst),
+      .async_in(regs_link.bad_key),
+      .sync_out(core_link.bad_key)
+  );
+
+  sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_strap_sync (
+      .clk     (wdt_clk),
+      .rst     (wdt_rst),
+      .async_in(enable_strap),
+      .sync_out(core_link.strap)
+  );
+
+  sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_halted_sync (
+      .clk     (wdt_clk),
+      .rst     (wdt_rst),
+      .async_in(core_halted),
+      .sync_out(core_link.halted)
+  );
+
+  // Free running: a new snapshot is loaded as soon as the last one is through.
+  cdc_handshake #(
+      .WIDTH($bits(wdt_snapshot_t))
+  ) u_snapshot_cdc (
+      .src_clk  (wdt_clk),
+      .src_rst  (wdt_cross_rst),
+      .src_valid(!snapshot_busy),
+      .src_data (core_link.snapshot),
+      .src_busy (snapshot_busy),
+      .dst_clk  (clk),
+      .dst_rst  (cross_rst),
+      .dst_valid(regs_link.snapshot_valid),
+      .dst_data (regs_link.snapshot)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Watchdog domain
+  // ---------------------------------------------------------------------------
+  wdt_core u_core (
+      .clk (wdt_clk),
+      .rst (wdt_rst),
+      .link(core_link)
+  );
+
+  assign trip          = regs_link.trip;
+  assign wdt_trip      = core_link.trip;
+  assign wdt_reset_req = core_link.reset_req;
+  assign wdt_warn      = core_link.warn;
+
+endmodule
