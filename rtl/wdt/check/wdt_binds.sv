@@ -66,9 +66,10 @@ bind wdt_core wdt_core_checker u_wdt_core_checker (
     .warn_q      (warn_q),
     .reset_req_q (reset_req_q),
     .frozen      (frozen),
-    .early       (early),
-    .late        (late),
-    .bad_key     (bad_key),
+    .event_valid (link.event_valid),
+    .event_kind  (link.event_word.kind),
+    .bad_key_sync(link.bad_key),
+    .halted      (link.halted),
     .window_start(start_event || valid_service),
     .trip_events (trip_events)
 );

@@ -6,34 +6,51 @@
 module wdt_core_checker
   import wdt_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst,
-    input logic                            enabled_q,
-    input logic                            tripped_q,
-    input logic        [   CauseWidth-1:0] cause_q,
-    input wdt_phase_e                      phase_q,
-    input logic        [   CountWidth-1:0] count_q,
-    input logic        [PrescaleWidth-1:0] prescale_q,
-    input wdt_config_t                     active_q,
-    input logic                            warn_q,
-    input logic                            reset_req_q,
-    input logic                            frozen,
-    input logic                            early,
-    input logic                            late,
-    input logic                            bad_key,
-    input logic                            window_start,  // enable or valid service at this edge
-    input logic        [   CauseWidth-1:0] trip_events
+    input logic clk,
+    input logic rst,
+    input logic enabled_q,
+    input logic tripped_q,
+    input logic [CauseWidth-1:0] cause_q,
+    input wdt_phase_e phase_q,
+    input logic [CountWidth-1:0] count_q,
+    input logic [PrescaleWidth-1:0] prescale_q,
+    input wdt_config_t active_q,
+    input logic warn_q,
+    input logic reset_req_q,
+    input logic frozen,
+    input logic event_valid,
+    input wdt_event_kind_e event_kind,
+    input logic bad_key_sync,
+    input logic halted,
+    input logic window_start,  // enable or valid service at this edge
+    input logic [CauseWidth-1:0] trip_events
 );
 
   logic [CountWidth-1:0] open_length;
   logic [  CountWidth:0] ticks_left;
   logic                  warn_expected;
   logic [           7:0] pulse_clocks;  // clocks of the current reset request
+  logic                  running;
+  logic                  service;
+  logic                  tick;
+  logic [CauseWidth-1:0] expected_events;  // the trip causes, restated from the specification
 
   assign open_length = (active_q.open_ticks == '0) ? CountWidth'(1) : active_q.open_ticks;
   assign ticks_left = {1'b0, open_length} - {1'b0, count_q};
   assign warn_expected = (active_q.warn_ticks != '0) && (phase_q == PhaseOpen)
       && (ticks_left <= {1'b0, active_q.warn_ticks});
+
+  assign running = enabled_q && !tripped_q;
+  assign service = running && event_valid && (event_kind == EventService);
+  assign tick = running && !(active_q.freeze && halted) && (prescale_q == active_q.prescale);
+
+  always_comb begin
+    expected_events = '0;
+    expected_events[CauseEarlyBit] = service && (phase_q == PhaseClosed);
+    expected_events[CauseLateBit] = tick && (phase_q == PhaseOpen)
+        && (({1'b0, count_q} + 1'b1) == {1'b0, open_length}) && !(service && (phase_q == PhaseOpen));
+    expected_events[CauseBadKeyBit] = running && bad_key_sync;
+  end
 
   always_ff @(posedge clk) begin
     if (rst || !reset_req_q) begin
@@ -47,22 +64,24 @@ module wdt_core_checker
   assert property (@(posedge clk) disable iff (rst || $time == 0) tripped_q == (cause_q != '0))
   else $error("wdt_core: trip flag and cause disagree");
 
+  a_trip_on_event :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    !tripped_q |=> tripped_q == ($past(
+      expected_events
+  ) != '0))
+  else $error("wdt_core: trip without an event, or an event without a trip");
+
   a_cause_matches_event :
   assert property (@(posedge clk) disable iff (rst || $time == 0) $rose(
       tripped_q
   ) |-> cause_q == $past(
-      trip_events
+      expected_events
   ))
   else $error("wdt_core: cause is not the set of events of the trip edge");
 
-  a_events_only_when_running :
+  a_event_vector :
   assert property (@(posedge clk) disable iff (rst || $time == 0)
-    (trip_events != '0) |-> enabled_q && !tripped_q)
-  else $error("wdt_core: a trip event while not running");
-
-  a_event_bits :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
-    trip_events == {bad_key, late, early} && !(early && late))
+    trip_events == expected_events && !(trip_events[CauseEarlyBit] && trip_events[CauseLateBit]))
   else $error("wdt_core: trip event vector wrong, or early and late together");
 
   a_cause_stable :
