@@ -1,0 +1,162 @@
+// bridge_seq_checker: one register-port strobe per command and only in
+// ISSUE, every field strobe followed by its WAIT clock, retries only after a
+// lost pulse and at most RETRY_LIMIT of them, a bounded busy time, and a
+// status byte that matches the command and its outcome.
+// A clock edge at time 0, before reset is applied, is never checked.
+module bridge_seq_checker
+  import mmio_bridge_pkg::*;
+#(
+    parameter int unsigned CMD_INDEX   = 8,
+    parameter int unsigned RDATA_INDEX = 9,
+    parameter int unsigned TARGETS     = 4,
+    parameter int unsigned RETRY_LIMIT = 3
+) (
+    input logic                                  clk,
+    input logic                                  rst,
+    input bridge_state_e                         state_q,
+    input logic          [                  7:0] cmd_q,
+    input logic          [TargetSelectWidth-1:0] target,
+    input logic          [                  7:0] rdata_q,
+    input logic          [  RetryCountWidth-1:0] retry_q,
+    input logic                                  lost_q,
+    input logic                                  cmd_event,
+    input logic          [                  7:0] cmd_value,
+    input logic          [                  4:0] field_addr,
+    input logic          [                  7:0] field_data,
+    input logic                                  field_strobe,
+    input logic                                  field_lost,
+    input logic                                  bus_write,
+    input logic                                  bus_read,
+    input logic          [                  7:0] bus_rdata,
+    input logic                                  status_lost
+);
+
+  localparam int unsigned BusyMax = 1 + 4 * (RETRY_LIMIT + 1);
+
+  logic       command_ok;  // restated from the specification's command table
+  logic       event_while_busy;  // a CMD event since the command started
+  logic [7:0] busy_clocks;
+
+  assign command_ok = ((cmd_q == CmdWrite) || (cmd_q == CmdRead)) && (32'(target) < TARGETS);
+
+  always_ff @(posedge clk) begin
+    if (rst || (state_q == StateIdle)) begin
+      event_while_busy <= 1'b0;
+      busy_clocks      <= '0;
+    end else begin
+      event_while_busy <= event_while_busy || cmd_event;
+      if (busy_clocks != 8'hFF) begin
+        busy_clocks <= busy_clocks + 1'b1;
+      end
+    end
+  end
+
+  a_one_strobe :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) !(bus_write && bus_read))
+  else $error("bridge_seq: write and read strobes together");
+
+  a_strobe_in_issue :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    (bus_write || bus_read) |-> (state_q == StateIssue) && command_ok)
+  else $error("bridge_seq: target strobe outside ISSUE or for a bad command");
+
+  a_strobe_per_command :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    (state_q == StateIssue) && command_ok |-> (bus_write == (cmd_q == CmdWrite))
+      && (bus_read == (cmd_q == CmdRead)))
+  else $error("bridge_seq: a good command without its strobe");
+
+  a_command_latched :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    (state_q == StateIdle) && cmd_event |=> (state_q == StateIssue) && (cmd_q == $past(
+      cmd_value
+  )))
+  else $error("bridge_seq: CMD event not taken in IDLE");
+
+  a_field_strobe_states :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    field_strobe == ((state_q == StateDataStrobe) || (state_q == StateStatusStrobe)))
+  else $error("bridge_seq: field strobe outside a STROBE state");
+
+  a_strobe_then_wait :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    field_strobe |=> !field_strobe
+      && ((state_q == StateDataWait) || (state_q == StateStatusWait)))
+  else $error("bridge_seq: field strobe not followed by its WAIT clock");
+
+  a_retry_after_lost :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    ((state_q == StateDataStrobe) && ($past(
+      state_q
+  ) == StateDataWait)) || ((state_q == StateStatusStrobe) && ($past(
+      state_q
+  ) == StateStatusWait)) |-> $past(
+      field_lost
+  ))
+  else $error("bridge_seq: field write repeated without a lost pulse");
+
+  a_retry_bounded :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) 32'(retry_q) <= RETRY_LIMIT)
+  else $error("bridge_seq: more than RETRY_LIMIT retries");
+
+  a_busy_bounded :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) 32'(busy_clocks) <= BusyMax)
+  else $error("bridge_seq: command takes longer than 1 + 4 x (RETRY_LIMIT + 1) clocks");
+
+  a_ends_after_status :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) (state_q == StateIdle) && ($past(
+      state_q
+  ) != StateIdle) |-> $past(
+      state_q
+  ) == StateStatusWait)
+  else $error("bridge_seq: command ended without a status write");
+
+  a_data_write :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    state_q == StateDataStrobe |-> (field_addr == MmioFirst + 5'(RDATA_INDEX))
+      && (field_data == rdata_q))
+  else $error("bridge_seq: RDATA write to the wrong register or with the wrong byte");
+
+  a_rdata_captured :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) bus_read |=> rdata_q == $past(
+      bus_rdata
+  ))
+  else $error("bridge_seq: read data not captured in the read strobe's clock");
+
+  a_status_byte :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    state_q == StateStatusStrobe |-> (field_addr == MmioFirst + 5'(CMD_INDEX))
+      && field_data[StatusDoneBit] && (field_data[StatusBadCmdBit] == !command_ok)
+      && (field_data[StatusLostBit] == lost_q)
+      && (field_data[StatusOverrunBit] == (event_while_busy || cmd_event))
+      && (field_data[3:0] == '0))
+  else $error("bridge_seq: status byte does not match the command");
+
+  a_lost_after_last_retry :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) $rose(
+      lost_q
+  ) |-> $past(
+      (state_q == StateDataWait) && field_lost && (32'(retry_q) == RETRY_LIMIT)
+  ))
+  else $error("bridge_seq: LOST without RETRY_LIMIT + 1 losses");
+
+  a_status_lost_after_last_retry :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) status_lost |-> $past(
+      (state_q == StateStatusWait) && field_lost && (32'(retry_q) == RETRY_LIMIT)
+  ))
+  else $error("bridge_seq: status_lost without RETRY_LIMIT + 1 losses");
+
+  c_read :
+  cover property (@(posedge clk) disable iff (rst) bus_read);
+  c_write :
+  cover property (@(posedge clk) disable iff (rst) bus_write);
+  c_bad_command :
+  cover property (@(posedge clk) disable iff (rst) (state_q == StateIssue) && !command_ok);
+  c_retry :
+  cover property (@(posedge clk) disable iff (rst) (state_q == StateDataWait) && field_lost);
+  c_overrun :
+  cover property (@(posedge clk) disable iff (rst) (state_q != StateIdle) && cmd_event);
+  c_status_lost :
+  cover property (@(posedge clk) disable iff (rst) status_lost);
+
+endmodule
