@@ -3,7 +3,15 @@ PYTHON ?= python3
 TOP := overseer_seq_top
 RTL_LIST := rtl/overseer_seq.f
 CHECK_LIST := rtl/overseer_seq_check.f
-SV_FILES := $(shell find rtl tests -name '*.sv' | sort)
+# Companion blocks: top, design list, checker list.
+WDT_TOP := overseer_wdt
+WDT_LIST := rtl/wdt/wdt.f
+WDT_CHECK_LIST := rtl/wdt/check.f
+BRIDGE_TOP := mmio_bridge
+BRIDGE_LIST := rtl/mmio_bridge/mmio_bridge.f
+BRIDGE_CHECK_LIST := rtl/mmio_bridge/check.f
+BRIDGE_SMALL := -GTARGETS=1 -GRETRY_LIMIT=0
+SV_FILES := $(shell find rtl tests formal -name '*.sv' | sort)
 JOBS ?= $(shell nproc)
 
 export TMPDIR := /tmp
@@ -18,10 +26,18 @@ lint: lint-verilator lint-slang lint-format
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_LIST) -f $(CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_LIST) -GRAM_BANKS=16
+	verilator --lint-only -Wall --top-module $(WDT_TOP) -f $(WDT_LIST) -f $(WDT_CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(WDT_TOP) -f $(WDT_LIST)
+	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
 
 lint-slang:
 	slang --top $(TOP) -Werror -f $(RTL_LIST) -f $(CHECK_LIST)
 	slang --top $(TOP) -Werror -f $(RTL_LIST) -GRAM_BANKS=1
+	slang --top $(WDT_TOP) -Werror -f $(WDT_LIST) -f $(WDT_CHECK_LIST)
+	slang --top $(WDT_TOP) -Werror -f $(WDT_LIST)
+	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
+	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
 
 lint-format:
 	@status=0; for file in $(SV_FILES); do \

@@ -1,5 +1,6 @@
-# Elaboration check of the whole design as synthesis reads it (no checkers):
-# fails on an undriven or multiply driven net, a combinational loop or a latch.
+# Elaboration check of the sequencer and of each companion block as synthesis
+# reads them (no checkers): fails on an undriven or multiply driven net, a
+# combinational loop, a latch or an inferred memory.
 yosys -import
 foreach banks {2 16} {
   design -reset
@@ -12,4 +13,21 @@ foreach banks {2 16} {
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
   select -assert-none t:\$mem t:\$mem_v2
   puts "elab: RAM_BANKS=$banks clean"
+}
+# Companion blocks: top, file list, parameter overrides.
+foreach {top list params} {
+  overseer_wdt rtl/wdt/wdt.f {}
+  mmio_bridge rtl/mmio_bridge/mmio_bridge.f {}
+  mmio_bridge rtl/mmio_bridge/mmio_bridge.f {-GTARGETS=1 -GRETRY_LIMIT=0}
+} {
+  design -reset
+  read_slang --top $top -f $list {*}$params
+  hierarchy -check -top $top
+  yosys proc
+  flatten
+  opt_clean
+  check -assert
+  select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+  select -assert-none t:\$mem t:\$mem_v2
+  puts "elab: $top $params clean"
 }
