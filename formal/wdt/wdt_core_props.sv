@@ -1,8 +1,8 @@
 // wdt_core_props: the trip-cause properties of wdt_core as clocked immediate
 // assertions for SymbiYosys, bound into wdt_core. The events are restated
-// here from the specification's trip causes: no trip without a cause, a trip
-// at every event, the cause is the set of events of the trip edge, and it
-// never changes while tripped.
+// by wdt_cause_ref from the specification's trip causes: no trip without a
+// cause, a trip at every event, the cause is the set of events of the trip
+// edge, and it never changes while tripped.
 module wdt_core_props
   import wdt_pkg::*;
 (
@@ -27,25 +27,23 @@ module wdt_core_props
   logic [CauseWidth-1:0] past_cause;
   logic [CauseWidth-1:0] past_events;
 
-  logic                  running;
-  logic                  service;
-  logic                  tick;
-  logic [  CountWidth:0] open_length;
   logic [CauseWidth-1:0] events;
 
-  assign running = enabled_q && !tripped_q;
-  assign service = running && event_valid && (event_word.kind == EventService);
-  assign tick = running && !(active_q.freeze && halted) && (prescale_q == active_q.prescale);
-  assign open_length = (active_q.open_ticks == '0) ? (CountWidth + 1)'(1)
-      : {1'b0, active_q.open_ticks};
-
-  always_comb begin
-    events = '0;
-    events[CauseEarlyBit] = service && (phase_q == PhaseClosed);
-    events[CauseLateBit] = tick && (phase_q == PhaseOpen) && (({1'b0, count_q} + 1'b1) == open_length)
-        && !(service && (phase_q == PhaseOpen));
-    events[CauseBadKeyBit] = running && bad_key;
-  end
+  wdt_cause_ref u_cause_ref (
+      .enabled_q  (enabled_q),
+      .tripped_q  (tripped_q),
+      .phase_q    (phase_q),
+      .count_q    (count_q),
+      .prescale_q (prescale_q),
+      .freeze     (active_q.freeze),
+      .prescale   (active_q.prescale),
+      .open_ticks (active_q.open_ticks),
+      .event_valid(event_valid),
+      .event_kind (event_word.kind),
+      .bad_key    (bad_key),
+      .halted     (halted),
+      .events     (events)
+  );
 
   always_ff @(posedge clk) begin
     past_valid   <= 1'b1;

@@ -30,9 +30,6 @@ module wdt_core_checker
   logic [  CountWidth:0] ticks_left;
   logic                  warn_expected;
   logic [           7:0] pulse_clocks;  // clocks of the current reset request
-  logic                  running;
-  logic                  service;
-  logic                  tick;
   logic [CauseWidth-1:0] expected_events;  // the trip causes, restated from the specification
 
   assign open_length = (active_q.open_ticks == '0) ? CountWidth'(1) : active_q.open_ticks;
@@ -40,17 +37,21 @@ module wdt_core_checker
   assign warn_expected = (active_q.warn_ticks != '0) && (phase_q == PhaseOpen)
       && (ticks_left <= {1'b0, active_q.warn_ticks});
 
-  assign running = enabled_q && !tripped_q;
-  assign service = running && event_valid && (event_kind == EventService);
-  assign tick = running && !(active_q.freeze && halted) && (prescale_q == active_q.prescale);
-
-  always_comb begin
-    expected_events = '0;
-    expected_events[CauseEarlyBit] = service && (phase_q == PhaseClosed);
-    expected_events[CauseLateBit] = tick && (phase_q == PhaseOpen)
-        && (({1'b0, count_q} + 1'b1) == {1'b0, open_length}) && !(service && (phase_q == PhaseOpen));
-    expected_events[CauseBadKeyBit] = running && bad_key_sync;
-  end
+  wdt_cause_ref u_cause_ref (
+      .enabled_q  (enabled_q),
+      .tripped_q  (tripped_q),
+      .phase_q    (phase_q),
+      .count_q    (count_q),
+      .prescale_q (prescale_q),
+      .freeze     (active_q.freeze),
+      .prescale   (active_q.prescale),
+      .open_ticks (active_q.open_ticks),
+      .event_valid(event_valid),
+      .event_kind (event_kind),
+      .bad_key    (bad_key_sync),
+      .halted     (halted),
+      .events     (expected_events)
+  );
 
   always_ff @(posedge clk) begin
     if (rst || !reset_req_q) begin
