@@ -49,7 +49,8 @@ port                 width  domain      meaning
 ``wdt_warn``         1      wdt         early warning (interrupt), level
 ===================  =====  ==========  ===============================================
 
-Every output is a flop output.
+Every output except ``reg_rdata`` (combinational, as the register port requires) is a
+flop output.
 
 Registers
 =========
@@ -127,7 +128,8 @@ Enable and configuration
   enable keeps the defaults; a valid service loads the configuration that the
   service event carries (the registers as they were when the second key byte
   was written). A start event reaching a watchdog that is already enabled is
-  ignored, configuration included.
+  ignored, configuration included. A strap enable and a start event at the
+  same edge load the start event's configuration.
 * LOCK = 1 makes CONFIG, PRESCALE, CLOSED_*, OPEN_* and WARN_* read-only
   until ``rst_n``. LOCK does not affect ENABLE, KEY or the active
   configuration.
@@ -315,8 +317,11 @@ to ``wdt_core``, ``wdt_regs`` and ``cdc_handshake`` assert, among others:
   ``dst_valid`` one clock, request and acknowledge in four-phase order; the
   bad-key flag, once set, stays until a reset.
 
-The first two are also proved on ``wdt_core`` by SymbiYosys (``formal/wdt``,
-k-induction, every input free after reset).
+The trip causes are restated once, from the table above, in
+``wdt_cause_ref``; the checker and the proof compare the cause register with
+it. The first two properties, with "a trip at every event", are also proved
+on ``wdt_core`` by SymbiYosys (``formal/wdt``, k-induction, every input free
+after reset).
 
 Tests (from this chapter)
 =========================

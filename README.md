@@ -38,6 +38,39 @@ target). `make lint` and `make elab` are clean. Not built yet: the coverage,
 formal and mutation targets, and a signed-off layout; these and every other
 open point are in the known-issues list at the end of `doc/verification.rst`.
 
+## Companion IP
+
+Companion blocks are separate IPs beside the sequencer, each with its own
+directory, file list, flat-port top, checkers and chapter of the
+specification (`doc/companion.rst`, `doc/mmio_bridge.rst`, `doc/wdt.rst`).
+They share the register port (`rtl/regport/`) and the `rtl/lib` wrappers; the
+sequencer's top does not change for them.
+
+| block | top | file lists | does |
+|---|---|---|---|
+| register port | `reg_port_if` (interface) | `rtl/regport/regport.f`, `rtl/regport/check.f` | 8-bit synchronous port: address (4 to 6 bits), write and read strobes, read data in the strobe's clock |
+| MMIO bridge | `mmio_bridge` | `rtl/mmio_bridge/mmio_bridge.f`, `rtl/mmio_bridge/check.f` | a sequencer program reaches up to four register ports through MMIO registers 28..31; read data and status return through the field write port, a lost field write is retried |
+| windowed watchdog | `overseer_wdt` | `rtl/wdt/wdt.f`, `rtl/wdt/check.f` | counter and windows on its own `wdt_clk`; two-byte key; trips on early service, bad key, timeout; cause register, reset-request pulse, early warning, lock, freeze while halted |
+
+What works, as run on this branch:
+
+- `make lint`: Verilator `-Wall` and slang `-Werror` on `overseer_wdt` and
+  `mmio_bridge` with and without their checkers (the bridge also at
+  `TARGETS=1`, `RETRY_LIMIT=0`), and the Verible format check, are clean.
+- `make elab`: Yosys reads both tops as synthesis does (the bridge at both
+  parameter sets): no latch, combinational loop, undriven or multiply driven
+  net, or inferred memory.
+- Formal: `sby -f wdt_core.sby`, run in `formal/wdt/`, proves on `wdt_core`
+  by k-induction, with every input free after reset, that the watchdog never
+  trips without a cause, trips at every cause, records exactly the causes of
+  the trip edge, and never changes them afterwards. The same properties are
+  concurrent assertions in the bound checker.
+
+Not yet in this branch: the models, unit benches and system bench of the
+companion blocks (written from their chapters, separately from the RTL),
+and their coverage, mutation and layout runs. Their known issues are listed
+at the end of each block's chapter.
+
 ## Build and test
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11.
@@ -53,9 +86,9 @@ one by one:
 
 | target | what it checks |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Werror` on the whole design with its checkers; Verible format check of every `.sv` file. Waivers, each with its reason, in `rtl/lint/verilator.vlt`. |
+| `make lint` | Verilator `-Wall` and slang `-Werror` on the sequencer and on each companion top, with and without checkers; Verible format check of every `.sv` file. Waivers, each with its reason, in `rtl/lint/verilator.vlt`, and one inline in `rtl/mmio_bridge/mmio_bridge.sv` (the MMIO pins it does not read). |
 | `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
-| `make elab` | Yosys reads the design as synthesis does (no checkers) at RAM_BANKS 2 and 16: no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
+| `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`); outside CI, see the known issues for its state. |
 
@@ -65,16 +98,20 @@ one by one:
 |---|---|
 | `rtl/pkg/` | `overseer_pkg`: every named constant |
 | `rtl/if/` | interfaces with modports between the units |
-| `rtl/lib/` | two-flop synchronizer, reset synchronizer, 1R1W flop RAM |
+| `rtl/lib/` | two-flop synchronizer, reset synchronizer, 1R1W flop RAM, four-phase handshake crossing (its checker in `rtl/lib/check/`) |
 | `rtl/uart/` | baud generator, UART receiver and transmitter |
 | `rtl/host/` | CRC-16, frame receiver, command executor, frame transmitter, program-memory port |
 | `rtl/mmio/` | MMIO registers |
 | `rtl/core/` | the sequencer core and its units |
 | `rtl/top/` | `overseer_seq_top`, flat ports |
+| `rtl/regport/` | companion register port: package, interface, protocol checker |
+| `rtl/mmio_bridge/` | `mmio_bridge` companion block |
+| `rtl/wdt/` | `overseer_wdt` companion block |
 | `rtl/*/check/` | checker modules with the assertions, attached with `bind` |
 | `rtl/overseer_seq.f`, `rtl/overseer_seq_check.f` | file lists used by every tool |
 | `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), test programs (`tests/cases/`) |
 | `doc/` | the specification |
+| `formal/wdt/` | SymbiYosys proof of the watchdog's trip-cause properties |
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
 | `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
