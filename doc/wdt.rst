@@ -142,17 +142,22 @@ A service is two writes to KEY: ``KeyFirst`` = 0x5A, then ``KeySecond`` =
 0xA5. Other register accesses may come between them; there is no time limit
 between the two bytes. Each KEY write is judged in the clk domain:
 
-===============================================  ======================================
-condition at the KEY write                       result
-===============================================  ======================================
-the snapshot shows the watchdog not enabled or   ignored
-tripped, or a bad key is already pending
-BUSY = 1                                         bad key
-ARMED = 0 and byte = 0x5A                        ARMED := 1
-ARMED = 0 and byte /= 0x5A                       bad key
-ARMED = 1 and byte = 0xA5                        ARMED := 0; service event sent (BUSY)
-ARMED = 1 and byte /= 0xA5 (0x5A included)       ARMED := 0; bad key
-===============================================  ======================================
++---------------------------------------------+---------------------------------------+
+| condition at the KEY write                  | result                                |
++=============================================+=======================================+
+| the snapshot shows the watchdog not enabled | ignored                               |
+| or tripped, or a bad key is pending         |                                       |
++---------------------------------------------+---------------------------------------+
+| BUSY = 1                                    | bad key                               |
++---------------------------------------------+---------------------------------------+
+| ARMED = 0 and byte = 0x5A                   | ARMED := 1                            |
++---------------------------------------------+---------------------------------------+
+| ARMED = 0 and byte /= 0x5A                  | bad key                               |
++---------------------------------------------+---------------------------------------+
+| ARMED = 1 and byte = 0xA5                   | ARMED := 0; service event sent (BUSY) |
++---------------------------------------------+---------------------------------------+
+| ARMED = 1 and byte /= 0xA5 (0x5A included)  | ARMED := 0; bad key                   |
++---------------------------------------------+---------------------------------------+
 
 A bad key sets a flag in the clk domain that stays set until a reset of
 either domain; it reaches the watchdog domain through a ``sync_2ff`` and trips
@@ -247,9 +252,9 @@ Crossings and latency
 ==================  ============  ===============  =================================================
 what                direction     wrapper          latency
 ==================  ============  ===============  =================================================
-start and service   clk -> wdt    cdc_handshake    acted on at the 3rd ``wdt_clk`` edge after the clk
-events, with the                                   edge ending the CTRL or second KEY write clock
-configuration                                      (4th with metastability); BUSY lasts at most
+start, service      clk -> wdt    cdc_handshake    acted on at the 3rd ``wdt_clk`` edge after the clk
+                                                   edge ending the CTRL or second KEY write clock
+                                                   (4th with metastability); BUSY lasts at most
                                                    6 ``wdt_clk`` + 5 ``clk`` periods (8 + 7)
 bad-key flag        clk -> wdt    sync_2ff         trip at the 3rd ``wdt_clk`` edge after the clk edge
                                                    ending the bad KEY write clock (4th)
@@ -265,8 +270,9 @@ resets              pins          reset_sync       asserted at once, released at
                                                    domain's clock after the pin rises
 ==================  ============  ===============  =================================================
 
-The snapshot carries ENABLED, the trip flag, CAUSE, WARN, OPEN, FROZEN and
-COUNT, all sampled at one ``wdt_clk`` edge. The figures without
+Start and service events carry the configuration registers. The snapshot
+carries ENABLED, the trip flag, CAUSE, WARN, OPEN, FROZEN and COUNT, all
+sampled at one ``wdt_clk`` edge. The figures without
 metastability are those a simulation shows.
 
 Resets
