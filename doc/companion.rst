@@ -140,3 +140,8 @@ cdc_handshake
   table), so that a request cut short by a reset is flushed from the
   synchronizer and cannot be delivered later with changing data: a transfer
   in flight at such a reset is delivered once, whole, or not at all.
+
+``cdc_handshake_checker`` (bound to every instance) asserts the four-phase
+order in both clocks. SymbiYosys proves, with two free clocks
+(``formal/lib``), that every load is delivered exactly once and that the
+source cannot load while the destination may still sample the word.

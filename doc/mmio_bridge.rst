@@ -216,8 +216,10 @@ ISSUE; field strobes only in the two STROBE states, each followed by a WAIT
 clock; a retry only after a lost pulse and never more than ``RETRY_LIMIT``
 of them per write; ``bridge_busy`` lasts at most 1 + 4 x (``RETRY_LIMIT`` + 1)
 clocks; the status byte has DONE set and
-matches the command's outcome. ``reg_port_checker`` checks the protocol of
-each target port.
+matches the command's outcome. ``mmio_bridge_checker`` (bound to the top)
+asserts at most one target strobe in a clock. The busy bound, the strobe
+rules, the retry rule and the status byte are also proved on ``bridge_seq``
+by SymbiYosys (``formal/mmio_bridge``, PDR, every input free after reset).
 
 Tests (from this chapter)
 =========================

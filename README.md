@@ -65,6 +65,12 @@ What works, as run on this branch:
   trips without a cause, trips at every cause, records exactly the causes of
   the trip edge, and never changes them afterwards. The same properties are
   concurrent assertions in the bound checker.
+- Formal: `sby -f bridge_seq.sby` in `formal/mmio_bridge/` proves (PDR) the
+  bridge's busy bound, strobe rules, retry rule and status byte;
+  `sby -f cdc_handshake.sby` in `formal/lib/` proves (PDR, two free clocks)
+  that the handshake crossing delivers every load exactly once and never
+  loads while the destination may sample. Each proof was also run on a copy
+  with a planted fault, and failed there.
 
 Not yet in this branch: the models, unit benches and system bench of the
 companion blocks (written from their chapters, separately from the RTL),
@@ -111,7 +117,7 @@ one by one:
 | `rtl/overseer_seq.f`, `rtl/overseer_seq_check.f` | file lists used by every tool |
 | `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), test programs (`tests/cases/`) |
 | `doc/` | the specification |
-| `formal/wdt/` | SymbiYosys proof of the watchdog's trip-cause properties |
+| `formal/wdt/`, `formal/mmio_bridge/`, `formal/lib/` | SymbiYosys proofs of the watchdog's trip causes, the bridge's command rules and the handshake crossing |
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
 | `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
