@@ -15,6 +15,9 @@ block                       does                                       chapter
                             register ports of up to four companion
                             blocks through four MMIO registers
 ``overseer_wdt``            windowed watchdog on its own clock         `Windowed watchdog`_
+``overseer_icap``           debounced, timestamped input capture with  `Debounced input capture`_
+                            one interrupt output per channel, for the
+                            sequencer's IRQ pins
 ==========================  =========================================  ==========================
 
 Register port
