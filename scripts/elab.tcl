@@ -19,6 +19,9 @@ foreach {top list params} {
   overseer_wdt rtl/wdt/wdt.f {}
   mmio_bridge rtl/mmio_bridge/mmio_bridge.f {}
   mmio_bridge rtl/mmio_bridge/mmio_bridge.f {-GTARGETS=1 -GRETRY_LIMIT=0}
+  overseer_icap rtl/icap/icap.f {}
+  overseer_icap rtl/icap/icap.f {-GCHANNELS=1}
+  overseer_icap rtl/icap/icap.f {-GCHANNELS=8}
 } {
   design -reset
   read_slang --top $top -f $list {*}$params
