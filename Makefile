@@ -11,6 +11,9 @@ BRIDGE_TOP := mmio_bridge
 BRIDGE_LIST := rtl/mmio_bridge/mmio_bridge.f
 BRIDGE_CHECK_LIST := rtl/mmio_bridge/check.f
 BRIDGE_SMALL := -GTARGETS=1 -GRETRY_LIMIT=0
+ICAP_TOP := overseer_icap
+ICAP_LIST := rtl/icap/icap.f
+ICAP_CHECK_LIST := rtl/icap/check.f
 SV_FILES := $(shell find rtl tests formal -name '*.sv' | sort)
 JOBS ?= $(shell nproc)
 
@@ -30,6 +33,9 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(WDT_TOP) -f $(WDT_LIST)
 	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
+	verilator --lint-only -Wall --top-module $(ICAP_TOP) -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(ICAP_TOP) -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST) -GCHANNELS=1
+	verilator --lint-only -Wall --top-module $(ICAP_TOP) -f $(ICAP_LIST) -GCHANNELS=8
 
 lint-slang:
 	slang --top $(TOP) -Werror -f $(RTL_LIST) -f $(CHECK_LIST)
@@ -38,6 +44,9 @@ lint-slang:
 	slang --top $(WDT_TOP) -Werror -f $(WDT_LIST)
 	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
 	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
+	slang --top $(ICAP_TOP) -Werror -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST)
+	slang --top $(ICAP_TOP) -Werror -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST) -GCHANNELS=1
+	slang --top $(ICAP_TOP) -Werror -f $(ICAP_LIST) -GCHANNELS=8
 
 lint-format:
 	@status=0; for file in $(SV_FILES); do \

@@ -1,0 +1,7 @@
+# overseer_icap checkers and their bind file
+-f rtl/regport/check.f
+rtl/icap/check/icap_timebase_checker.sv
+rtl/icap/check/icap_debounce_checker.sv
+rtl/icap/check/icap_regs_checker.sv
+rtl/icap/check/overseer_icap_checker.sv
+rtl/icap/check/icap_binds.sv

@@ -1,0 +1,66 @@
+// icap_binds: attaches the overseer_icap checkers: the top with its register
+// port and input synchronizer, the timebase, the debouncers and the registers.
+bind overseer_icap reg_port_checker #(
+    .ADDR_WIDTH(IcapAddrWidth)
+) u_reg_port_checker (
+    .clk  (clk),
+    .rst  (rst),
+    .addr (reg_addr),
+    .wdata(reg_wdata),
+    .write(reg_write),
+    .read (reg_read),
+    .rdata(reg_rdata)
+);
+
+bind overseer_icap overseer_icap_checker #(
+    .CHANNELS(CHANNELS)
+) u_overseer_icap_checker (
+    .clk     (clk),
+    .rst     (rst),
+    .cap_in  (cap_in),
+    .cap_sync(cap_sync)
+);
+
+bind icap_timebase icap_timebase_checker u_icap_timebase_checker (
+    .clk             (clk),
+    .rst             (rst),
+    .prescale        (link.prescale),
+    .prescale_count_q(prescale_count_q),
+    .tick            (link.tick),
+    .time_q          (time_q)
+);
+
+bind icap_debounce icap_debounce_checker #(
+    .CHANNELS(CHANNELS)
+) u_icap_debounce_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .tick          (timebase.tick),
+    .sync_in       (sync_in),
+    .chan_config   (link.chan_config),
+    .debounce_ticks(link.debounce_ticks),
+    .level_q       (level_q),
+    .count_q       (count_q),
+    .accept        (accept),
+    .event_valid   (link.event_valid)
+);
+
+bind icap_regs icap_regs_checker #(
+    .CHANNELS(CHANNELS)
+) u_icap_regs_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .time_value  (timebase.time_value),
+    .event_valid (chan.event_valid),
+    .event_level (chan.event_level),
+    .cap_lo_read (cap_lo_read),
+    .ack_bits    (ack_bits),
+    .capture_load(capture_load),
+    .irq_q       (irq_q),
+    .pending_q   (pending_q),
+    .mask_q      (mask_q),
+    .full_q      (full_q),
+    .overrun_q   (overrun_q),
+    .cap_level_q (cap_level_q),
+    .cap_q       (cap_q)
+);
