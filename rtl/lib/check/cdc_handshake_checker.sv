@@ -1,6 +1,6 @@
 // cdc_handshake_checker: four-phase order of one cdc_handshake: a load only
-// while idle, data held while busy and stable whenever the destination sees
-// the request, one dst_valid per transfer, acknowledge following the request.
+// while idle and never while the destination may sample, data held while
+// busy, every load delivered exactly once, acknowledge following the request.
 // A clock edge at time 0, before reset is applied, is never checked.
 module cdc_handshake_checker #(
     parameter int unsigned WIDTH = 1
@@ -18,6 +18,38 @@ module cdc_handshake_checker #(
     input logic             ack_q,
     input logic             dst_valid
 );
+
+  logic [2:0] loads;  // counted in the source domain
+  logic [2:0] deliveries;  // counted in the destination domain
+  logic [2:0] in_flight;
+
+  always_ff @(posedge src_clk) begin
+    if (src_rst) begin
+      loads <= '0;
+    end else if (src_valid && !src_busy) begin
+      loads <= loads + 1'b1;
+    end
+  end
+
+  always_ff @(posedge dst_clk) begin
+    if (dst_rst) begin
+      deliveries <= '0;
+    end else if (dst_valid) begin
+      deliveries <= deliveries + 1'b1;
+    end
+  end
+
+  assign in_flight = loads - deliveries;
+
+  a_delivered_once :
+  assert property (@(posedge dst_clk) disable iff (src_rst || dst_rst || $time == 0)
+    in_flight <= 3'd1)
+  else $error("cdc_handshake: a transfer lost or delivered twice");
+
+  a_no_load_while_sampled :
+  assert property (@(posedge src_clk) disable iff (src_rst || dst_rst || $time == 0)
+    (req_sync || ack_q) |-> src_busy)
+  else $error("cdc_handshake: source idle while the destination may sample");
 
   a_no_valid_while_busy :
   assert property (@(posedge src_clk) disable iff (src_rst || $time == 0) src_valid |-> !src_busy)
