@@ -145,3 +145,12 @@ cdc_handshake
 order in both clocks. SymbiYosys proves, with two free clocks
 (``formal/lib``), that every load is delivered exactly once and that the
 source cannot load while the destination may still sample the word.
+
+Known issues
+============
+
+* Each companion file list names the ``rtl/lib`` files its block uses, so
+  that the block builds alone. A bench that compiles a companion list
+  together with the sequencer's lists reads ``sync_2ff`` and ``reset_sync``
+  twice: Verilator warns (MODDUP), which fails a build without
+  ``-Wno-fatal`` (the test runner passes it); slang accepts it.

@@ -261,8 +261,8 @@ bad-key flag        clk -> wdt    sync_2ff         trip at the 3rd ``wdt_clk`` e
 ``enable_strap``    pin -> wdt    sync_2ff         enabled at the 3rd ``wdt_clk`` edge after it rises
 ``core_halted``     pin -> wdt    sync_2ff         the 3rd ``wdt_clk`` edge after a change is the first
                                                    to use the new value
-status snapshot     wdt -> clk    cdc_handshake    free running: refreshed at least every 6 ``clk`` +
-                                                   6 ``wdt_clk`` periods; what STATUS and COUNT
+status snapshot     wdt -> clk    cdc_handshake    free running: outside resets, refreshed at least
+                                                   every 6 ``clk`` + 6 ``wdt_clk`` periods; what STATUS and COUNT
                                                    show is the watchdog state of an edge at most
                                                    9 ``clk`` + 6 ``wdt_clk`` periods earlier;
                                                    ``trip`` and CAUSE follow one ``clk`` later
