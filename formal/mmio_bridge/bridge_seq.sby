@@ -8,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top bridge_seq_top mmio_bridge_pkg.sv bridge_mmio_if.sv bridge_bus_if.sv bridge_seq.sv bridge_seq_props.sv bridge_seq_props_bind.sv bridge_seq_top.sv
+read_slang --top bridge_seq_top mmio_bridge_pkg.sv bridge_mmio_if.sv bridge_bus_if.sv bridge_seq.sv bridge_seq_ref.sv bridge_seq_props.sv bridge_seq_props_bind.sv bridge_seq_top.sv
 prep -top bridge_seq_top
 
 [files]
@@ -16,6 +16,7 @@ prep -top bridge_seq_top
 ../../rtl/mmio_bridge/bridge_mmio_if.sv
 ../../rtl/mmio_bridge/bridge_bus_if.sv
 ../../rtl/mmio_bridge/bridge_seq.sv
+../../rtl/mmio_bridge/check/bridge_seq_ref.sv
 bridge_seq_props.sv
 bridge_seq_props_bind.sv
 bridge_seq_top.sv

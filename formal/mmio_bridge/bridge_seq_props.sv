@@ -35,22 +35,25 @@ module bridge_seq_props
   logic          [7:0] busy_clocks;
   logic                command_ok;
 
-  assign command_ok = ((cmd_q == CmdWrite) || (cmd_q == CmdRead)) && (32'(target) < TARGETS);
+  bridge_seq_ref #(
+      .TARGETS(TARGETS)
+  ) u_ref (
+      .clk             (clk),
+      .rst             (rst),
+      .state_q         (state_q),
+      .cmd_q           (cmd_q),
+      .target          (target),
+      .cmd_event       (cmd_event),
+      .command_ok      (command_ok),
+      .event_while_busy(event_while_busy),
+      .busy_clocks     (busy_clocks)
+  );
 
   always_ff @(posedge clk) begin
     past_valid <= 1'b1;
     past_rst   <= rst;
     past_state <= state_q;
     past_lost  <= field_lost;
-    if (rst || (state_q == StateIdle)) begin
-      event_while_busy <= 1'b0;
-      busy_clocks      <= '0;
-    end else begin
-      event_while_busy <= event_while_busy || cmd_event;
-      if (busy_clocks != 8'hFF) begin
-        busy_clocks <= busy_clocks + 1'b1;
-      end
-    end
   end
 
   // The design starts in reset; every input is free afterwards.

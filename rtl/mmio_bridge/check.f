@@ -1,4 +1,5 @@
 # mmio_bridge checkers and their bind files
+rtl/mmio_bridge/check/bridge_seq_ref.sv
 rtl/mmio_bridge/check/bridge_seq_checker.sv
 rtl/mmio_bridge/check/mmio_bridge_checker.sv
 rtl/mmio_bridge/check/mmio_bridge_binds.sv

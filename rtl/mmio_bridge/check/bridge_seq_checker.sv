@@ -33,23 +33,23 @@ module bridge_seq_checker
 
   localparam int unsigned BusyMax = 1 + 4 * (RETRY_LIMIT + 1);
 
-  logic       command_ok;  // restated from the specification's command table
+  logic       command_ok;
   logic       event_while_busy;  // a CMD event since the command started
   logic [7:0] busy_clocks;
 
-  assign command_ok = ((cmd_q == CmdWrite) || (cmd_q == CmdRead)) && (32'(target) < TARGETS);
-
-  always_ff @(posedge clk) begin
-    if (rst || (state_q == StateIdle)) begin
-      event_while_busy <= 1'b0;
-      busy_clocks      <= '0;
-    end else begin
-      event_while_busy <= event_while_busy || cmd_event;
-      if (busy_clocks != 8'hFF) begin
-        busy_clocks <= busy_clocks + 1'b1;
-      end
-    end
-  end
+  bridge_seq_ref #(
+      .TARGETS(TARGETS)
+  ) u_ref (
+      .clk             (clk),
+      .rst             (rst),
+      .state_q         (state_q),
+      .cmd_q           (cmd_q),
+      .target          (target),
+      .cmd_event       (cmd_event),
+      .command_ok      (command_ok),
+      .event_while_busy(event_while_busy),
+      .busy_clocks     (busy_clocks)
+  );
 
   a_one_strobe :
   assert property (@(posedge clk) disable iff (rst || $time == 0) !(bus_write && bus_read))
