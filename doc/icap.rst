@@ -288,8 +288,10 @@ Checkers and formal
 * ``irq`` is 0 in the clock after an acknowledge of its bit;
 * each ``cap_in`` reaches s through its two-flop synchronizer.
 
-The first group is also proved by SymbiYosys on the block without its
-synchronizers (``formal/icap``, every input free after reset).
+All of these except the timebase and synchronizer properties are also
+proved by SymbiYosys (``formal/icap``, k-induction, ``CHANNELS`` = 4) on the
+block without its reset and input synchronizers, with every synchronized
+input, register-port signal and the reset free after an initial reset.
 
 Tests (from this chapter)
 =========================

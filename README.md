@@ -42,7 +42,8 @@ open point are in the known-issues list at the end of `doc/verification.rst`.
 
 Companion blocks are separate IPs beside the sequencer, each with its own
 directory, file list, flat-port top, checkers and chapter of the
-specification (`doc/companion.rst`, `doc/mmio_bridge.rst`, `doc/wdt.rst`).
+specification (`doc/companion.rst`, `doc/mmio_bridge.rst`, `doc/wdt.rst`,
+`doc/icap.rst`).
 They share the register port (`rtl/regport/`) and the `rtl/lib` wrappers; the
 sequencer's top does not change for them.
 
@@ -51,6 +52,7 @@ sequencer's top does not change for them.
 | register port | `reg_port_if` (interface) | `rtl/regport/regport.f`, `rtl/regport/check.f` | 8-bit synchronous port: address (4 to 6 bits), write and read strobes, read data in the strobe's clock |
 | MMIO bridge | `mmio_bridge` | `rtl/mmio_bridge/mmio_bridge.f`, `rtl/mmio_bridge/check.f` | a sequencer program reaches up to four register ports through MMIO registers 28..31; read data and status return through the field write port, a lost field write is retried |
 | windowed watchdog | `overseer_wdt` | `rtl/wdt/wdt.f`, `rtl/wdt/check.f` | counter and windows on its own `wdt_clk`; two-byte key; trips on early service, bad key, timeout; cause register, reset-request pulse, early warning, lock, freeze while halted |
+| debounced input capture | `overseer_icap` | `rtl/icap/icap.f`, `rtl/icap/check.f` | `CHANNELS` (1..8, default 4) synchronized inputs, debounced in ticks of one shared 16-bit prescaler; edge select, 16-bit timestamp captures with overrun flag (old capture kept), atomic 16-bit reads, PENDING and MASK, one `irq` output per channel for the sequencer's IRQ pins |
 
 What works, as run on this branch:
 
@@ -71,6 +73,16 @@ What works, as run on this branch:
   that the handshake crossing delivers every load exactly once and never
   loads while the destination may sample. Each proof was also run on a copy
   with a planted fault, and failed there.
+- `overseer_icap` (`rtl/icap/`, `formal/icap/`): `make lint` runs Verilator
+  `-Wall` and slang `-Werror` on it at `CHANNELS` = 4 and 1 with its checkers
+  and at 8 without, clean; `make elab` reads it at `CHANNELS` = 4, 1 and 8,
+  clean. `sby -f icap_core.sby` in `formal/icap/` proves by k-induction
+  (depth 8, every input free after reset, `CHANNELS` = 4, synchronizers
+  left out) that no interrupt comes without a capture, captures and overruns
+  come only from events with the event's timestamp and level, and the
+  debounce rule holds; the same properties are concurrent assertions in the
+  bound checkers. The proof was run on three copies with a planted fault
+  each, and failed on each.
 
 Not yet in this branch: the models, unit benches and system bench of the
 companion blocks (written from their chapters, separately from the RTL),
