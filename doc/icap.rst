@@ -289,9 +289,8 @@ Checkers and formal
 * each ``cap_in`` reaches s through its two-flop synchronizer.
 
 All of these except the timebase and synchronizer properties are also
-proved by SymbiYosys (``formal/icap``, k-induction, ``CHANNELS`` = 4) on the
-block without its reset and input synchronizers, with every synchronized
-input, register-port signal and the reset free after an initial reset.
+proved by SymbiYosys on ``overseer_icap`` (``formal/icap``, k-induction,
+``CHANNELS`` = 4), with every input pin free after an initial reset.
 
 Tests (from this chapter)
 =========================

@@ -76,12 +76,12 @@ What works, as run on this branch:
 - `overseer_icap` (`rtl/icap/`, `formal/icap/`): `make lint` runs Verilator
   `-Wall` and slang `-Werror` on it at `CHANNELS` = 4 and 1 with its checkers
   and at 8 without, clean; `make elab` reads it at `CHANNELS` = 4, 1 and 8,
-  clean. `sby -f icap_core.sby` in `formal/icap/` proves by k-induction
-  (depth 8, every input free after reset, `CHANNELS` = 4, synchronizers
-  left out) that no interrupt comes without a capture, captures and overruns
+  clean. `sby -f overseer_icap.sby` in `formal/icap/` proves on the top by
+  k-induction (depth 8, every pin free after an initial reset,
+  `CHANNELS` = 4) that no interrupt comes without a capture, captures and overruns
   come only from events with the event's timestamp and level, and the
   debounce rule holds; the same properties are concurrent assertions in the
-  bound checkers. The proof was run on three copies with a planted fault
+  bound checkers. The proof was run on four copies with a planted fault
   each, and failed on each.
 
 Not yet in this branch: the models, unit benches and system bench of the
