@@ -318,3 +318,8 @@ Known issues
   read more than one wrap after its event cannot be told from a recent one.
 * PRESCALE is written one byte at a time; a reload between the two writes
   runs one period with a mixed value.
+* D = 1 accepts a change that lasts a single clock when that clock is a tick
+  clock; rejecting glitches of a whole tick period needs D >= 2 (in general a
+  glitch of more than (D - 1) x (P + 1) clocks may be accepted).
+* The proof covers ``CHANNELS`` = 4 only; the other widths are run by lint,
+  elaboration and the benches.
