@@ -157,8 +157,8 @@ s, so enabling a channel never makes an event by itself.
 A DEBOUNCE write takes effect at once: a run already at K + 1 >= D (new D)
 is accepted at its next tick clock.
 
-Thresholds, for a pulse of the pin that leaves the level L and returns
-(the run of s is the pin's pulse two clocks later):
+Thresholds (D >= 1), for a pulse of the pin that leaves the level L and
+returns (the run of s is the pin's pulse two clocks later):
 
 =================================  ===================================================
 run of s covers                    result
@@ -321,5 +321,5 @@ Known issues
 * D = 1 accepts a change that lasts a single clock when that clock is a tick
   clock; rejecting glitches of a whole tick period needs D >= 2 (in general a
   glitch of more than (D - 1) x (P + 1) clocks may be accepted).
-* The proof covers ``CHANNELS`` = 4 only; the other widths are run by lint,
-  elaboration and the benches.
+* The proof covers ``CHANNELS`` = 4 only; the other widths are checked by
+  lint and elaboration only, until the benches run them.
