@@ -1,0 +1,12 @@
+"""Unit benches of overseer_wdt on its flat top, each on its own fixed seed: directed
+tests of the register port, every trip cause, the window edges, lock, freeze and resets;
+and the clock-ratio and random-configuration sweeps."""
+
+WDT_LISTS = ["rtl/wdt/wdt.f", "rtl/wdt/check.f"]
+
+BENCHES = [
+    dict(name="wdt_directed", toplevel="overseer_wdt", test_module="test_wdt",
+         file_lists=WDT_LISTS, seed=6101, timeout_s=300),
+    dict(name="wdt_sweep", toplevel="overseer_wdt", test_module="test_wdt_sweep",
+         file_lists=WDT_LISTS, seed=6102, timeout_s=300),
+]
