@@ -46,6 +46,7 @@ class WdtEnv:
         """Both resets from time 0, both clocks started, both resets released; returns
         with the model on the clock grid and the watchdog domain out of reset."""
         dut = self.dut
+        await Timer(2, unit="ps")  # out of a read-only phase left by a previous bench
         for name in ("reg_addr", "reg_wdata", "reg_write", "reg_read", "core_halted"):
             getattr(dut, name).value = 0
         dut.enable_strap.value = strap
@@ -193,6 +194,18 @@ class WdtEnv:
         model = self.model
         target = model.edge_time(acting_edge - wm.CROSSING_EDGES) + self.wdt_period // 2
         return max(self.clk_rise_near(target), self.earliest_key_end())
+
+    async def service_acting_at(self, edge):
+        """A service whose second key byte ends at the clk edge that makes the watchdog
+        act on it at exactly wdt_clk edge `edge` (needs a wdt_clk period longer than the
+        clk period)."""
+        model = self.model
+        end = self.clk_rise_near(model.edge_time(edge - wm.CROSSING_EDGES))
+        if end < model.edge_time(edge - wm.CROSSING_EDGES):
+            end += CLK_PERIOD
+        assert model.acting_edge(end) == edge and end >= self.earliest_key_end(), (
+            f"test set-up: no clk edge makes a service act at wdt_clk edge {edge}")
+        return await self.service(end)
 
     async def service_at_ticks(self, window_start, ticks, prescale, frozen=0):
         """A service that the watchdog acts on in the middle of the tick interval after
