@@ -49,7 +49,8 @@ port                 width  domain      meaning
 ``wdt_warn``         1      wdt         early warning (interrupt), level
 ===================  =====  ==========  ===============================================
 
-Every output is a flop output.
+Every output except ``reg_rdata`` (combinational, as the register port requires) is a
+flop output.
 
 Registers
 =========
@@ -127,7 +128,8 @@ Enable and configuration
   enable keeps the defaults; a valid service loads the configuration that the
   service event carries (the registers as they were when the second key byte
   was written). A start event reaching a watchdog that is already enabled is
-  ignored, configuration included.
+  ignored, configuration included. A strap enable and a start event at the
+  same edge load the start event's configuration.
 * LOCK = 1 makes CONFIG, PRESCALE, CLOSED_*, OPEN_* and WARN_* read-only
   until ``rst_n``. LOCK does not affect ENABLE, KEY or the active
   configuration.
@@ -140,17 +142,22 @@ A service is two writes to KEY: ``KeyFirst`` = 0x5A, then ``KeySecond`` =
 0xA5. Other register accesses may come between them; there is no time limit
 between the two bytes. Each KEY write is judged in the clk domain:
 
-===============================================  ======================================
-condition at the KEY write                       result
-===============================================  ======================================
-the snapshot shows the watchdog not enabled or   ignored
-tripped, or a bad key is already pending
-BUSY = 1                                         bad key
-ARMED = 0 and byte = 0x5A                        ARMED := 1
-ARMED = 0 and byte /= 0x5A                       bad key
-ARMED = 1 and byte = 0xA5                        ARMED := 0; service event sent (BUSY)
-ARMED = 1 and byte /= 0xA5 (0x5A included)       ARMED := 0; bad key
-===============================================  ======================================
++---------------------------------------------+---------------------------------------+
+| condition at the KEY write                  | result                                |
++=============================================+=======================================+
+| the snapshot shows the watchdog not enabled | ignored                               |
+| or tripped, or a bad key is pending         |                                       |
++---------------------------------------------+---------------------------------------+
+| BUSY = 1                                    | bad key                               |
++---------------------------------------------+---------------------------------------+
+| ARMED = 0 and byte = 0x5A                   | ARMED := 1                            |
++---------------------------------------------+---------------------------------------+
+| ARMED = 0 and byte /= 0x5A                  | bad key                               |
++---------------------------------------------+---------------------------------------+
+| ARMED = 1 and byte = 0xA5                   | ARMED := 0; service event sent (BUSY) |
++---------------------------------------------+---------------------------------------+
+| ARMED = 1 and byte /= 0xA5 (0x5A included)  | ARMED := 0; bad key                   |
++---------------------------------------------+---------------------------------------+
 
 A bad key sets a flag in the clk domain that stays set until a reset of
 either domain; it reaches the watchdog domain through a ``sync_2ff`` and trips
@@ -245,17 +252,17 @@ Crossings and latency
 ==================  ============  ===============  =================================================
 what                direction     wrapper          latency
 ==================  ============  ===============  =================================================
-start and service   clk -> wdt    cdc_handshake    acted on at the 3rd ``wdt_clk`` edge after the clk
-events, with the                                   edge ending the CTRL or second KEY write clock
-configuration                                      (4th with metastability); BUSY lasts at most
+start, service      clk -> wdt    cdc_handshake    acted on at the 3rd ``wdt_clk`` edge after the clk
+                                                   edge ending the CTRL or second KEY write clock
+                                                   (4th with metastability); BUSY lasts at most
                                                    6 ``wdt_clk`` + 5 ``clk`` periods (8 + 7)
 bad-key flag        clk -> wdt    sync_2ff         trip at the 3rd ``wdt_clk`` edge after the clk edge
                                                    ending the bad KEY write clock (4th)
 ``enable_strap``    pin -> wdt    sync_2ff         enabled at the 3rd ``wdt_clk`` edge after it rises
 ``core_halted``     pin -> wdt    sync_2ff         the 3rd ``wdt_clk`` edge after a change is the first
                                                    to use the new value
-status snapshot     wdt -> clk    cdc_handshake    free running: refreshed at least every 6 ``clk`` +
-                                                   6 ``wdt_clk`` periods; what STATUS and COUNT
+status snapshot     wdt -> clk    cdc_handshake    free running: outside resets, refreshed at least
+                                                   every 6 ``clk`` + 6 ``wdt_clk`` periods; what STATUS and COUNT
                                                    show is the watchdog state of an edge at most
                                                    9 ``clk`` + 6 ``wdt_clk`` periods earlier;
                                                    ``trip`` and CAUSE follow one ``clk`` later
@@ -263,8 +270,9 @@ resets              pins          reset_sync       asserted at once, released at
                                                    domain's clock after the pin rises
 ==================  ============  ===============  =================================================
 
-The snapshot carries ENABLED, the trip flag, CAUSE, WARN, OPEN, FROZEN and
-COUNT, all sampled at one ``wdt_clk`` edge. The figures without
+Start and service events carry the configuration registers. The snapshot
+carries ENABLED, the trip flag, CAUSE, WARN, OPEN, FROZEN and COUNT, all
+sampled at one ``wdt_clk`` edge. The figures without
 metastability are those a simulation shows.
 
 Resets
@@ -315,8 +323,11 @@ to ``wdt_core``, ``wdt_regs`` and ``cdc_handshake`` assert, among others:
   ``dst_valid`` one clock, request and acknowledge in four-phase order; the
   bad-key flag, once set, stays until a reset.
 
-The first two are also proved on ``wdt_core`` by SymbiYosys (``formal/wdt``,
-k-induction, every input free after reset).
+The trip causes are restated once, from the table above, in
+``wdt_cause_ref``; the checker and the proof compare the cause register with
+it. The first two properties, with "a trip at every event", are also proved
+on ``wdt_core`` by SymbiYosys (``formal/wdt``, k-induction, every input free
+after reset).
 
 Tests (from this chapter)
 =========================
