@@ -8,6 +8,7 @@ reads of values that lag through the status snapshot give the set of values the
 specification allows at that time. Constants are typed in from the specification;
 package_mismatches() compares them with rtl/wdt/wdt_pkg.sv."""
 
+import copy
 import re
 from dataclasses import dataclass, replace
 from pathlib import Path
@@ -157,10 +158,11 @@ class WatchdogDomain:
         kinds = [kind for kind, _config in events]
         if not before.enabled:
             starts = [config for kind, config in events if kind == "start"]
-            if strap:
-                return window_start(before, before.config)
+            # A start event at the same edge as the strap enable brings its configuration.
             if starts:
                 return window_start(before, starts[-1])
+            if strap:
+                return window_start(before, before.config)
             return before
         if before.tripped:
             return replace(before, reset_left=max(before.reset_left - 1, 0),
@@ -308,6 +310,13 @@ class TimedModel:
                 changes.append((edge, value))
             previous = value
         return changes
+
+    def trips_before(self, time):
+        """Whether the watchdog trips by `time` if nothing else is written: the model is
+        run ahead on a copy."""
+        ahead = copy.deepcopy(self)
+        ahead.advance(time)
+        return bool(ahead.trip_causes)
 
     def trips(self):
         """{edge: causes} of every trip so far."""
