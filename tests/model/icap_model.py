@@ -1,0 +1,256 @@
+"""Clock-level model of overseer_icap, written from the specification's Debounced input
+capture chapter: synchronizers, prescaler and TIME, the debounce and edge-select rule,
+captures with overrun keeping the old value, the read latches, PENDING, MASK and irq.
+
+clock(pins, access) returns the outputs of one clock (irq and the read data) from the
+state in that clock and the inputs sampled at the edge that ends it, then moves the
+state to the next clock. clock_in_reset() is a clock whose ending edge the internal
+reset holds. Register numbers are typed in from the specification."""
+
+from dataclasses import dataclass
+
+from model.reg_port import RegisterMap
+
+ADDR_WIDTH = 6
+ICAP_ID = 0x49
+CHANNELS_MAX = 8
+REG_ID, REG_CHANNELS, REG_PRESCALE_LO, REG_PRESCALE_HI = 0x00, 0x01, 0x02, 0x03
+REG_TIME_LO, REG_TIME_HI, REG_PENDING, REG_MASK = 0x04, 0x05, 0x06, 0x07
+REG_FULL, REG_OVERRUN, REG_CAP_LEVEL, REG_LEVEL = 0x08, 0x09, 0x0A, 0x0B
+REG_CONFIG, REG_DEBOUNCE, REG_CAP = 0x10, 0x18, 0x20
+EDGE_OFF, EDGE_RISING, EDGE_FALLING, EDGE_BOTH = 0, 1, 2, 3
+ENABLE = 1 << 2
+CONFIG_BITS = 0x07
+# Latency from a pin change to irq with D = 0, in clocks (the specification's figure).
+LATENCY_D0 = 3
+SYNC_STAGES = 2
+
+
+def config_addr(channel):
+    return REG_CONFIG + channel
+
+
+def debounce_addr(channel):
+    return REG_DEBOUNCE + channel
+
+
+def cap_lo_addr(channel):
+    return REG_CAP + 2 * channel
+
+
+def cap_hi_addr(channel):
+    return REG_CAP + 2 * channel + 1
+
+
+def latency_clocks(debounce, prescale_zero=True):
+    """The specification's pin-to-irq latency with P = 0: 3 clocks for D = 0, else D + 2."""
+    assert prescale_zero
+    return LATENCY_D0 if debounce == 0 else debounce + 2
+
+
+def edge_selects(edge, level):
+    """Does EDGE capture an accepted change to `level`?"""
+    return bool(edge & (EDGE_RISING if level else EDGE_FALLING))
+
+
+@dataclass
+class Access:
+    """A register-port strobe of one clock."""
+
+    addr: int
+    write: bool = False
+    data: int = 0
+
+
+@dataclass
+class Capture:
+    channel: int
+    clock: int
+    time: int
+    level: int
+
+
+class IcapModel:
+    def __init__(self, channels=4):
+        if not 1 <= channels <= CHANNELS_MAX:
+            raise ValueError(f"CHANNELS {channels}")
+        self.channels = channels
+        self.vector_mask = (1 << channels) - 1
+        self.cycle = 0  # clocks modelled since construction
+        self.captures = []  # every capture load, in order
+        self.overruns = []  # (channel, clock) of every event that set OVERRUN
+        self.accepts = []  # (channel, clock, new level) of every accepted change
+        self.port = RegisterMap(ADDR_WIDTH)
+        self._map_registers()
+        self.reset()
+
+    # -- state ----------------------------------------------------------------------------
+    def reset(self):
+        count = self.channels
+        self.stage1 = [0] * count
+        self.level_s = [0] * count  # synchronizer stage 2: s
+        self.prescaler = 0
+        self.time = 0
+        self.prescale = 0
+        self.accepted = [0] * count  # L
+        self.ticks = [0] * count  # K
+        self.config = [0] * count
+        self.debounce = [0] * count
+        self.cap = [0] * count
+        self.cap_level = 0
+        self.full = 0
+        self.pending = 0
+        self.overrun = 0
+        self.mask = 0
+        self.time_hi = 0
+        self.cap_hi = [0] * count
+        self.ack_block = 0  # PENDING bits written 1 in the previous clock
+
+    @property
+    def tick(self):
+        return self.prescaler == 0
+
+    @property
+    def irq(self):
+        return self.pending & self.mask & ~self.ack_block & self.vector_mask
+
+    def level_vector(self):
+        return sum(level << channel for channel, level in enumerate(self.accepted))
+
+    def clocks_to_tick(self):
+        """Clocks from this one to the next tick clock (0 when this one is)."""
+        return self.prescaler
+
+    # -- register map ---------------------------------------------------------------------
+    def _map_registers(self):
+        port = self.port
+        port.register(REG_ID, lambda: ICAP_ID)
+        port.register(REG_CHANNELS, lambda: self.channels)
+        port.register(REG_PRESCALE_LO, lambda: self.prescale & 0xFF,
+                      lambda data: self._set_prescale(data, 0))
+        port.register(REG_PRESCALE_HI, lambda: self.prescale >> 8,
+                      lambda data: self._set_prescale(data, 8))
+        port.register(REG_TIME_LO, lambda: self.time & 0xFF,
+                      read_effect=lambda: self._next.update(time_hi=self.time >> 8))
+        port.register(REG_TIME_HI, lambda: self.time_hi)
+        port.register(REG_PENDING, lambda: self.pending,
+                      lambda data: self._next.update(pending_clear=data & self.vector_mask))
+        port.register(REG_MASK, lambda: self.mask,
+                      lambda data: self._next.update(mask=data & self.vector_mask))
+        port.register(REG_FULL, lambda: self.full)
+        port.register(REG_OVERRUN, lambda: self.overrun,
+                      lambda data: self._next.update(overrun_clear=data & self.vector_mask))
+        port.register(REG_CAP_LEVEL, lambda: self.cap_level)
+        port.register(REG_LEVEL, self.level_vector)
+        for channel in range(self.channels):
+            self._map_channel(channel)
+
+    def _map_channel(self, channel):
+        port = self.port
+
+        def set_config(data):
+            self._next.setdefault("config", {})[channel] = data & CONFIG_BITS
+
+        def set_debounce(data):
+            self._next.setdefault("debounce", {})[channel] = data
+
+        def cap_lo_read():
+            self._next.setdefault("cap_hi", {})[channel] = self.cap[channel] >> 8
+            self._next["cap_read"] = self._next.get("cap_read", 0) | 1 << channel
+
+        port.register(config_addr(channel), lambda: self.config[channel], set_config)
+        port.register(debounce_addr(channel), lambda: self.debounce[channel], set_debounce)
+        port.register(cap_lo_addr(channel), lambda: self.cap[channel] & 0xFF,
+                      read_effect=cap_lo_read)
+        port.register(cap_hi_addr(channel), lambda: self.cap_hi[channel])
+
+    def _set_prescale(self, data, shift):
+        self._next["prescale"] = (self.prescale & ~(0xFF << shift)) | (data << shift)
+
+    # -- one clock ------------------------------------------------------------------------
+    def clock(self, pins, access=None):
+        """Outputs of this clock: (irq, rdata); then the state of the next clock. pins is
+        the cap_in vector at the edge that ends the clock."""
+        irq = self.irq
+        self._next = {}
+        rdata = 0
+        if access is not None:
+            if access.write:
+                self.port.write(access.addr, access.data)
+            else:
+                rdata = self.port.read(access.addr)
+        self._edge(pins)
+        self.cycle += 1
+        return irq, rdata
+
+    def clock_in_reset(self):
+        """A clock whose ending edge the internal reset holds: irq of this clock, then
+        every flop at its reset value."""
+        irq = self.irq
+        self.reset()
+        self.cycle += 1
+        return irq
+
+    def _edge(self, pins):
+        updates = self._next
+        tick = self.tick
+        events = []
+        for channel in range(self.channels):
+            sample = self.level_s[channel]
+            config = self.config[channel]
+            debounce = self.debounce[channel]
+            if not config & ENABLE:
+                self.accepted[channel] = sample
+                self.ticks[channel] = 0
+            elif sample == self.accepted[channel]:
+                self.ticks[channel] = 0
+            elif debounce == 0 or (tick and self.ticks[channel] + 1 >= debounce):
+                self.accepted[channel] = sample
+                self.ticks[channel] = 0
+                self.accepts.append((channel, self.cycle, sample))
+                if edge_selects(config & 0x3, sample):
+                    events.append(channel)
+            elif tick:
+                self.ticks[channel] += 1
+                assert self.ticks[channel] <= 254, "K beyond its range in the model"
+        cap_read = updates.get("cap_read", 0)
+        pending_set = 0
+        overrun_set = 0
+        for channel in events:
+            bit = 1 << channel
+            if self.full & bit and not cap_read & bit:
+                overrun_set |= bit
+                self.overruns.append((channel, self.cycle))
+                continue
+            self.captures.append(Capture(channel, self.cycle, self.time,
+                                         self.level_s[channel]))
+            self.cap[channel] = self.time
+            self.cap_level = (self.cap_level & ~bit) | self.level_s[channel] << channel
+            self.full |= bit
+            pending_set |= bit
+        self.full &= ~(cap_read & ~pending_set)
+        self.pending = (self.pending & ~updates.get("pending_clear", 0)) | pending_set
+        self.overrun = (self.overrun & ~updates.get("overrun_clear", 0)) | overrun_set
+        self.ack_block = updates.get("pending_clear", 0)
+        if "mask" in updates:
+            self.mask = updates["mask"]
+        for channel, value in updates.get("config", {}).items():
+            self.config[channel] = value
+        for channel, value in updates.get("debounce", {}).items():
+            self.debounce[channel] = value
+        for channel, value in updates.get("cap_hi", {}).items():
+            self.cap_hi[channel] = value
+        if "time_hi" in updates:
+            self.time_hi = updates["time_hi"]
+        # Timebase: the reload takes PRESCALE of this clock, before its write.
+        if tick:
+            self.prescaler = self.prescale
+            self.time = (self.time + 1) & 0xFFFF
+        else:
+            self.prescaler -= 1
+        if "prescale" in updates:
+            self.prescale = updates["prescale"]
+        # Synchronizers.
+        for channel in range(self.channels):
+            self.level_s[channel] = self.stage1[channel]
+            self.stage1[channel] = pins >> channel & 1
