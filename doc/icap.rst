@@ -321,5 +321,10 @@ Known issues
 * D = 1 accepts a change that lasts a single clock when that clock is a tick
   clock; rejecting glitches of a whole tick period needs D >= 2 (in general a
   glitch of more than (D - 1) x (P + 1) clocks may be accepted).
+* The recommended routine's OVERRUN step ("clear it by writing back what was
+  read") clears every channel's flag that it read: an overrun of another
+  channel, set while this one is served, is then lost to that channel's
+  record. A routine that serves several channels writes back only bit n
+  (the system bench does).
 * The proof covers ``CHANNELS`` = 4 only; the other widths are checked by
   lint and elaboration only, until the benches run them.

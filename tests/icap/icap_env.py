@@ -27,6 +27,19 @@ def now_ps():
     return int(round(get_sim_time("ps")))
 
 
+async def reset_before_clock(rst_n):
+    """A real falling edge of rst_n before the first clock edge, so that the reset
+    synchronizer asserts at once whatever the random initial state of its flops; returns
+    the time at which the clock may start."""
+    rst_n.value = 0
+    await Timer(1, unit="ns")
+    rst_n.value = 1
+    await Timer(1, unit="ns")
+    rst_n.value = 0
+    await Timer(1, unit="ns")
+    return now_ps()
+
+
 class IcapEnv:
     def __init__(self, dut, seed=1):
         self.dut = dut
@@ -50,15 +63,7 @@ class IcapEnv:
         dut = self.dut
         for name in ("reg_addr", "reg_wdata", "reg_write", "reg_read", "cap_in"):
             getattr(dut, name).value = 0
-        # A real falling edge of rst_n before the first clock edge: the reset synchronizer
-        # asserts at once whatever the random initial state of its flops.
-        dut.rst_n.value = 0
-        await Timer(1, unit="ns")
-        dut.rst_n.value = 1
-        await Timer(1, unit="ns")
-        dut.rst_n.value = 0
-        await Timer(1, unit="ns")
-        start = now_ps()
+        start = await reset_before_clock(dut.rst_n)
         self.clock = Clock(dut.clk, CLK_PERIOD, unit="ps", impl="gpi")
         self.clock.start(start_high=False)
         self.first_rise = start + HALF_PERIOD

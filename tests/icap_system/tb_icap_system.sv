@@ -1,6 +1,6 @@
-// tb_icap_system: system test harness, not a product top. The sequencer with a
-// program memory model, mmio_bridge on its MMIO registers, and overseer_icap on
-// the bridge's target 0 with its irq outputs on the sequencer's irq pins.
+// tb_icap_system: system test harness, not a product top. The sequencer's
+// harness (with its program memory), mmio_bridge on its MMIO registers, and
+// overseer_icap on the bridge's target 0, its irq outputs on the irq pins.
 module tb_icap_system #(
     parameter int unsigned RAM_BANKS = 2,
     parameter int unsigned BAUD_DIV  = 20,
@@ -24,12 +24,6 @@ module tb_icap_system #(
 
   localparam int unsigned IrqPins = 4;
 
-  logic [13:0] prog_mem         [2048];
-  logic [10:0] rom_addr;
-  logic [13:0] rom_data;
-  logic        rom_re;
-  logic        rom_we;
-  logic [13:0] rom_wdata;
   logic [79:0] mmio_value;
   logic [ 9:0] mmio_write_event;
   logic [ 9:0] mmio_read_event;
@@ -39,31 +33,24 @@ module tb_icap_system #(
   logic        field_wr_lost;
   logic        core_running;
   logic [ 2:0] fault_code;
+  logic [10:0] rom_addr;
+  logic        rom_re;
+  logic        rom_we;
+  logic [13:0] rom_wdata;
+  logic [13:0] rom_data;
   logic        bridge_busy;
   logic        status_lost;
 
-  // Program memory: preloaded by cocotb, written by the strobe, asynchronous read.
-  always_ff @(posedge clk) begin
-    if (rom_we) begin
-      prog_mem[rom_addr] <= rom_wdata;
-    end
-  end
-
-  assign rom_data = prog_mem[rom_addr];
-
-  overseer_seq_top #(
+  // The sequencer with its program memory model (preloaded by cocotb).
+  tb_overseer_seq #(
       .RAM_BANKS(RAM_BANKS),
       .BAUD_DIV (BAUD_DIV)
-  ) u_top (
+  ) u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
       .boot_halt       (boot_halt),
-      .rom_addr        (rom_addr),
-      .rom_data        (rom_data),
-      .rom_re          (rom_re),
-      .rom_we          (rom_we),
-      .rom_wdata       (rom_wdata),
-      .uart_rxd        (host_txd),
+      .host_txd        (host_txd),
+      .line_glitch     (1'b0),
       .uart_txd        (uart_txd),
       .irq             (IrqPins'(irq)),
       .mmio_value      (mmio_value),
@@ -76,7 +63,12 @@ module tb_icap_system #(
       .core_running    (core_running),
       .core_halted     (core_halted),
       .core_faulted    (core_faulted),
-      .fault_code      (fault_code)
+      .fault_code      (fault_code),
+      .rom_addr        (rom_addr),
+      .rom_re          (rom_re),
+      .rom_we          (rom_we),
+      .rom_wdata       (rom_wdata),
+      .rom_data        (rom_data)
   );
 
   mmio_bridge #(

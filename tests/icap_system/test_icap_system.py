@@ -17,6 +17,7 @@ from cocotb.simtime import get_sim_time
 from cocotb.triggers import Event, First, ReadOnly, Timer, ValueChange
 from cocotbext.uart import UartSink, UartSource
 
+from icap.icap_env import reset_before_clock
 from icap.icap_stimulus import bounce_runs, merge_runs
 from model import frame_model as fm
 from model import icap_model as im
@@ -147,14 +148,8 @@ class SystemBench:
         dut.boot_halt.value = 0
         dut.host_txd.value = 1
         for address, word in enumerate(words):
-            dut.prog_mem[address].value = word
-        dut.rst_n.value = 0
-        await Timer(1, unit="ns")
-        dut.rst_n.value = 1
-        await Timer(1, unit="ns")
-        dut.rst_n.value = 0
-        await Timer(1, unit="ns")
-        start = now_ps()
+            dut.u_seq.prog_mem[address].value = word
+        start = await reset_before_clock(dut.rst_n)
         Clock(dut.clk, CLK_PERIOD, unit="ps", impl="gpi").start(start_high=False)
         self.first_rise = start + CLK_PERIOD // 2
         baud = 1e12 / self.bit_ps

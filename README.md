@@ -82,7 +82,12 @@ What works, as run on this branch:
   come only from events with the event's timestamp and level, and the
   debounce rule holds; the same properties are concurrent assertions in the
   bound checkers. The proof was run on four copies with a planted fault
-  each, and failed on each.
+  each, and failed on each. `make test` runs its model
+  (`tests/model/icap_model.py`), the unit benches `icap_c4`, `icap_c1` and
+  `icap_c8` (`tests/icap/`, one per `CHANNELS` value) and the system bench
+  `icap_system` (`tests/icap_system/`: the sequencer's interrupt routine
+  reads every capture through `mmio_bridge` into RAM); the interrupt
+  latency is printed on the `FIGURE` lines.
 
 Not yet in this branch: the models, unit benches and system bench of the
 companion blocks (written from their chapters, separately from the RTL),
