@@ -47,9 +47,7 @@ class WdtEnv:
         with the model on the clock grid and the watchdog domain out of reset."""
         dut = self.dut
         await Timer(2, unit="ps")  # out of a read-only phase left by a previous bench
-        for name in ("reg_addr", "reg_wdata", "reg_write", "reg_read", "core_halted"):
-            getattr(dut, name).value = 0
-        dut.enable_strap.value = strap
+        self.drive_inputs(strap)
         dut.rst_n.value = 1
         dut.wdt_rst_n.value = 1
         await Timer(1, unit="ns")
@@ -71,8 +69,7 @@ class WdtEnv:
         self.model.set_pin("strap", strap, 0)
         await RisingEdge(dut.wdt_clk)
         assert now_ps() == wdt_first, f"wdt_clk edge at {now_ps()}, expected {wdt_first}"
-        for name in OUTPUTS + ("trip",):
-            self.monitors.append(cocotb.start_soon(self._monitor(name)))
+        self.start_monitors()
         await self.clocks_wait(RESET_CLOCKS + self.wdt_clocks_in_clk(RESET_CLOCKS))
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -81,6 +78,17 @@ class WdtEnv:
         self.model.clk_reset(0, release)
         self.model.wdt_reset(0, release)
         await self.settle()
+
+    def drive_inputs(self, strap):
+        """Every input but the clocks and resets at its idle value."""
+        for name in ("reg_addr", "reg_wdata", "reg_write", "reg_read", "core_halted"):
+            getattr(self.dut, name).value = 0
+        self.dut.enable_strap.value = strap
+
+    def start_monitors(self):
+        """Monitors of the outputs, started before the resets are released."""
+        for name in OUTPUTS + ("trip",):
+            self.monitors.append(cocotb.start_soon(self._monitor(name)))
 
     def stop(self):
         """Stop the clocks and monitors, so that a new WdtEnv may start."""

@@ -48,6 +48,8 @@ async def finish(env, trips=None):
     With trips ({edge: causes}), also check that the scenario made exactly those."""
     await env.settle()
     status, cause = await env.check_registers()
+    await env.read(wm.RegCountLo)  # held after a trip
+    await env.read(wm.RegCountHi)
     found = env.trips()
     env.stop()
     if trips is not None:

@@ -1,0 +1,12 @@
+"""System bench: the sequencer, mmio_bridge and overseer_wdt together in tb_system,
+running short programs that configure and service the watchdog."""
+
+SYSTEM_LISTS = ["rtl/overseer_seq.f", "rtl/overseer_seq_check.f",
+                "rtl/mmio_bridge/mmio_bridge.f", "rtl/mmio_bridge/check.f",
+                "rtl/wdt/wdt.f", "rtl/wdt/check.f"]
+
+BENCHES = [
+    dict(name="system_wdt", toplevel="tb_system", test_module="test_system_wdt",
+         sources=["tests/system/tb_system.sv"], file_lists=SYSTEM_LISTS, seed=6301,
+         timeout_s=600),
+]
