@@ -2,7 +2,8 @@
 // ISSUE, every field strobe followed by its WAIT clock, retries only after a
 // lost pulse and at most RETRY_LIMIT of them, a bounded busy time, and a
 // status byte that matches the command and its outcome.
-// A clock edge at time 0, before reset is applied, is never checked.
+// The first edge of each clock, which may come before reset reaches the
+// flops, is never checked.
 module bridge_seq_checker
   import mmio_bridge_pkg::*;
 #(
@@ -31,6 +32,11 @@ module bridge_seq_checker
     input logic                                  status_lost
 );
 
+  // The first edge of a clock may come before reset has reached the flops.
+  bit started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   localparam int unsigned BusyMax = 1 + 4 * (RETRY_LIMIT + 1);
 
   logic       command_ok;
@@ -52,40 +58,40 @@ module bridge_seq_checker
   );
 
   a_one_strobe :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) !(bus_write && bus_read))
+  assert property (@(posedge clk) disable iff (rst || !started) !(bus_write && bus_read))
   else $error("bridge_seq: write and read strobes together");
 
   a_strobe_in_issue :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     (bus_write || bus_read) |-> (state_q == StateIssue) && command_ok)
   else $error("bridge_seq: target strobe outside ISSUE or for a bad command");
 
   a_strobe_per_command :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     (state_q == StateIssue) && command_ok |-> (bus_write == (cmd_q == CmdWrite))
       && (bus_read == (cmd_q == CmdRead)))
   else $error("bridge_seq: a good command without its strobe");
 
   a_command_latched :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     (state_q == StateIdle) && cmd_event |=> (state_q == StateIssue) && (cmd_q == $past(
       cmd_value
   )))
   else $error("bridge_seq: CMD event not taken in IDLE");
 
   a_field_strobe_states :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     field_strobe == ((state_q == StateDataStrobe) || (state_q == StateStatusStrobe)))
   else $error("bridge_seq: field strobe outside a STROBE state");
 
   a_strobe_then_wait :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     field_strobe |=> !field_strobe
       && ((state_q == StateDataWait) || (state_q == StateStatusWait)))
   else $error("bridge_seq: field strobe not followed by its WAIT clock");
 
   a_retry_after_lost :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     ((state_q == StateDataStrobe) && ($past(
       state_q
   ) == StateDataWait)) || ((state_q == StateStatusStrobe) && ($past(
@@ -96,15 +102,15 @@ module bridge_seq_checker
   else $error("bridge_seq: field write repeated without a lost pulse");
 
   a_retry_bounded :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) 32'(retry_q) <= RETRY_LIMIT)
+  assert property (@(posedge clk) disable iff (rst || !started) 32'(retry_q) <= RETRY_LIMIT)
   else $error("bridge_seq: more than RETRY_LIMIT retries");
 
   a_busy_bounded :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) 32'(busy_clocks) <= BusyMax)
+  assert property (@(posedge clk) disable iff (rst || !started) 32'(busy_clocks) <= BusyMax)
   else $error("bridge_seq: command takes longer than 1 + 4 x (RETRY_LIMIT + 1) clocks");
 
   a_ends_after_status :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) (state_q == StateIdle) && ($past(
+  assert property (@(posedge clk) disable iff (rst || !started) (state_q == StateIdle) && ($past(
       state_q
   ) != StateIdle) |-> $past(
       state_q
@@ -112,19 +118,19 @@ module bridge_seq_checker
   else $error("bridge_seq: command ended without a status write");
 
   a_data_write :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     state_q == StateDataStrobe |-> (field_addr == MmioFirst + 5'(RDATA_INDEX))
       && (field_data == rdata_q))
   else $error("bridge_seq: RDATA write to the wrong register or with the wrong byte");
 
   a_rdata_captured :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) bus_read |=> rdata_q == $past(
+  assert property (@(posedge clk) disable iff (rst || !started) bus_read |=> rdata_q == $past(
       bus_rdata
   ))
   else $error("bridge_seq: read data not captured in the read strobe's clock");
 
   a_status_byte :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     state_q == StateStatusStrobe |-> (field_addr == MmioFirst + 5'(CMD_INDEX))
       && field_data[StatusDoneBit] && (field_data[StatusBadCmdBit] == !command_ok)
       && (field_data[StatusLostBit] == lost_q)
@@ -133,7 +139,7 @@ module bridge_seq_checker
   else $error("bridge_seq: status byte does not match the command");
 
   a_lost_after_last_retry :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $rose(
+  assert property (@(posedge clk) disable iff (rst || !started) $rose(
       lost_q
   ) |-> $past(
       (state_q == StateDataWait) && field_lost && (32'(retry_q) == RETRY_LIMIT)
@@ -141,7 +147,7 @@ module bridge_seq_checker
   else $error("bridge_seq: LOST without RETRY_LIMIT + 1 losses");
 
   a_status_lost_after_last_retry :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) status_lost |-> $past(
+  assert property (@(posedge clk) disable iff (rst || !started) status_lost |-> $past(
       (state_q == StateStatusWait) && field_lost && (32'(retry_q) == RETRY_LIMIT)
   ))
   else $error("bridge_seq: status_lost without RETRY_LIMIT + 1 losses");

@@ -1,7 +1,8 @@
 // mmio_bridge_checker: the target ports as a master drives them: at most one
 // strobe in a clock over all targets, and none for a target the bridge does
 // not have.
-// A clock edge at time 0, before reset is applied, is never checked.
+// The first edge of each clock, which may come before reset reaches the
+// flops, is never checked.
 module mmio_bridge_checker #(
     parameter int unsigned TARGETS = 4
 ) (
@@ -11,8 +12,13 @@ module mmio_bridge_checker #(
     input logic [TARGETS-1:0] tgt_read
 );
 
+  // The first edge of a clock may come before reset has reached the flops.
+  bit started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   a_one_strobe :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $onehot0({tgt_write, tgt_read}))
+  assert property (@(posedge clk) disable iff (rst || !started) $onehot0({tgt_write, tgt_read}))
   else $error("mmio_bridge: more than one target strobe in a clock");
 
   for (genvar target_index = 0; target_index < TARGETS; target_index++) begin : g_target

@@ -1,6 +1,7 @@
 // reg_port_checker: the register port protocol seen from either side: never
 // a write and a read in one clock, and no read data outside a read strobe.
-// A clock edge at time 0, before reset is applied, is never checked.
+// The first edge of each clock, which may come before reset reaches the
+// flops, is never checked.
 module reg_port_checker
   import reg_port_pkg::*;
 #(
@@ -15,12 +16,17 @@ module reg_port_checker
     input logic [RegDataWidth-1:0] rdata
 );
 
+  // The first edge of a clock may come before reset has reached the flops.
+  bit started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   a_one_strobe :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) !(write && read))
+  assert property (@(posedge clk) disable iff (rst || !started) !(write && read))
   else $error("reg_port: write and read strobes in the same clock");
 
   a_rdata_idle :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) !read |-> rdata == '0)
+  assert property (@(posedge clk) disable iff (rst || !started) !read |-> rdata == '0)
   else $error("reg_port: read data not 0 outside a read strobe");
 
   c_write :

@@ -1,7 +1,8 @@
 // overseer_wdt_checker: the crossings seen from the top. Each two-flop
 // synchronizer output is its input two edges of its own clock earlier, and
 // the watchdog domain acts only on a word that the register domain sent.
-// A clock edge at time 0, before reset is applied, is never checked.
+// The first edge of each clock, which may come before reset reaches the
+// flops, is never checked.
 module overseer_wdt_checker
   import wdt_pkg::*;
 (
@@ -22,6 +23,14 @@ module overseer_wdt_checker
     input wdt_event_t event_word_wdt
 );
 
+  // The first edge of a clock may come before reset has reached the flops.
+  bit clk_started;
+  initial clk_started = 1'b0;
+  always @(posedge clk) clk_started <= 1'b1;
+  bit wdt_started;
+  initial wdt_started = 1'b0;
+  always @(posedge wdt_clk) wdt_started <= 1'b1;
+
   wdt_event_t last_sent;  // the word of the last event the register domain sent
 
   always_ff @(posedge clk) begin
@@ -33,26 +42,26 @@ module overseer_wdt_checker
   end
 
   a_bad_key_crossing :
-  assert property (@(posedge wdt_clk) disable iff (wdt_cross_rst || $time == 0)
+  assert property (@(posedge wdt_clk) disable iff (wdt_cross_rst || !wdt_started)
     ##2 bad_key_wdt == $past(
       bad_key_clk, 2
   ))
   else $error("overseer_wdt: bad-key flag not through its two-flop synchronizer");
 
   a_strap_crossing :
-  assert property (@(posedge wdt_clk) disable iff (wdt_rst || $time == 0) ##2 strap_wdt == $past(
+  assert property (@(posedge wdt_clk) disable iff (wdt_rst || !wdt_started) ##2 strap_wdt == $past(
       enable_strap, 2
   ))
   else $error("overseer_wdt: strap not through its two-flop synchronizer");
 
   a_halted_crossing :
-  assert property (@(posedge wdt_clk) disable iff (wdt_rst || $time == 0) ##2 halted_wdt == $past(
+  assert property (@(posedge wdt_clk) disable iff (wdt_rst || !wdt_started) ##2 halted_wdt == $past(
       core_halted, 2
   ))
   else $error("overseer_wdt: core_halted not through its two-flop synchronizer");
 
   a_event_was_sent :
-  assert property (@(posedge wdt_clk) disable iff (wdt_cross_rst || cross_rst || $time == 0)
+  assert property (@(posedge wdt_clk) disable iff (wdt_cross_rst || cross_rst || !wdt_started || !clk_started)
     event_valid_wdt |-> event_word_wdt == last_sent)
   else $error("overseer_wdt: watchdog domain received a word that was not sent");
 

@@ -2,7 +2,8 @@
 // is the set of events of the trip edge and never changes, the reset request
 // is ResetPulseCycles long once per trip, the warning matches its
 // definition, and the window state stays in range.
-// A clock edge at time 0, before reset is applied, is never checked.
+// The first edge of each clock, which may come before reset reaches the
+// flops, is never checked.
 module wdt_core_checker
   import wdt_pkg::*;
 (
@@ -25,6 +26,11 @@ module wdt_core_checker
     input logic window_start,  // enable or valid service at this edge
     input logic [CauseWidth-1:0] trip_events
 );
+
+  // The first edge of a clock may come before reset has reached the flops.
+  bit started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
 
   logic [CountWidth-1:0] open_length;
   logic [  CountWidth:0] ticks_left;
@@ -62,18 +68,17 @@ module wdt_core_checker
   end
 
   a_no_trip_without_cause :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) tripped_q == (cause_q != '0))
+  assert property (@(posedge clk) disable iff (rst || !started) tripped_q == (cause_q != '0))
   else $error("wdt_core: trip flag and cause disagree");
 
   a_trip_on_event :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
-    !tripped_q |=> tripped_q == ($past(
+  assert property (@(posedge clk) disable iff (rst || !started) !tripped_q |=> tripped_q == ($past(
       expected_events
   ) != '0))
   else $error("wdt_core: trip without an event, or an event without a trip");
 
   a_cause_matches_event :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $rose(
+  assert property (@(posedge clk) disable iff (rst || !started) $rose(
       tripped_q
   ) |-> cause_q == $past(
       expected_events
@@ -81,12 +86,12 @@ module wdt_core_checker
   else $error("wdt_core: cause is not the set of events of the trip edge");
 
   a_event_vector :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     trip_events == expected_events && !(trip_events[CauseEarlyBit] && trip_events[CauseLateBit]))
   else $error("wdt_core: trip event vector wrong, or early and late together");
 
   a_cause_stable :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+  assert property (@(posedge clk) disable iff (rst || !started) $past(
       tripped_q
   ) |-> tripped_q && (cause_q == $past(
       cause_q
@@ -94,11 +99,11 @@ module wdt_core_checker
   else $error("wdt_core: trip flag or cause changed after the trip");
 
   a_enabled_sticky :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $past(enabled_q) |-> enabled_q)
+  assert property (@(posedge clk) disable iff (rst || !started) $past(enabled_q) |-> enabled_q)
   else $error("wdt_core: watchdog disabled after being enabled");
 
   a_state_frozen_after_trip :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+  assert property (@(posedge clk) disable iff (rst || !started) $past(
       tripped_q
   ) |-> $stable(
       count_q
@@ -114,7 +119,7 @@ module wdt_core_checker
   else $error("wdt_core: window state moved after the trip");
 
   a_reset_request_on_trip :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $rose(
+  assert property (@(posedge clk) disable iff (rst || !started) $rose(
       reset_req_q
   ) |-> $rose(
       tripped_q
@@ -122,7 +127,7 @@ module wdt_core_checker
   else $error("wdt_core: reset request without a trip");
 
   a_reset_request_on_every_trip :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $rose(
+  assert property (@(posedge clk) disable iff (rst || !started) $rose(
       tripped_q
   ) |-> $rose(
       reset_req_q
@@ -130,7 +135,7 @@ module wdt_core_checker
   else $error("wdt_core: trip without a reset request");
 
   a_reset_request_length :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $fell(
+  assert property (@(posedge clk) disable iff (rst || !started) $fell(
       reset_req_q
   ) |-> $past(
       pulse_clocks
@@ -138,29 +143,28 @@ module wdt_core_checker
   else $error("wdt_core: reset request not ResetPulseCycles clocks long");
 
   a_reset_request_bounded :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     pulse_clocks <= 8'(ResetPulseCycles))
   else $error("wdt_core: reset request longer than ResetPulseCycles clocks");
 
   a_warn_definition :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) warn_q == warn_expected)
+  assert property (@(posedge clk) disable iff (rst || !started) warn_q == warn_expected)
   else $error("wdt_core: warning does not match the window state");
 
   a_window_range :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     ((phase_q == PhaseClosed) -> (count_q < active_q.closed_ticks || !enabled_q))
       && ((phase_q == PhaseOpen) -> (count_q < open_length))
       && (prescale_q <= active_q.prescale))
   else $error("wdt_core: window state out of range");
 
   a_idle_until_enabled :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     !enabled_q |-> (count_q == '0) && (prescale_q == '0) && (phase_q == PhaseClosed) && !warn_q)
   else $error("wdt_core: counting while not enabled");
 
   a_frozen_holds :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
-    frozen && !window_start |=> $stable(
+  assert property (@(posedge clk) disable iff (rst || !started) frozen && !window_start |=> $stable(
       count_q
   ) && $stable(
       prescale_q

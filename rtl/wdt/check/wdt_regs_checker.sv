@@ -2,7 +2,8 @@
 // takes it from the snapshot, events leave only while the crossing is idle,
 // the bad-key flag and the lock are sticky, a locked configuration holds,
 // and COUNT_HI is the high byte of the snapshot COUNT_LO was read from.
-// A clock edge at time 0, before reset is applied, is never checked.
+// The first edge of each clock, which may come before reset reaches the
+// flops, is never checked.
 module wdt_regs_checker
   import reg_port_pkg::*;
   import wdt_pkg::*;
@@ -29,12 +30,17 @@ module wdt_regs_checker
     input logic                           event_busy
 );
 
+  // The first edge of a clock may come before reset has reached the flops.
+  bit started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   a_clk_trip_has_cause :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) trip_q == (cause_q != '0))
+  assert property (@(posedge clk) disable iff (rst || !started) trip_q == (cause_q != '0))
   else $error("wdt_regs: clk trip flag and cause disagree");
 
   a_clk_cause_from_snapshot :
-  assert property (@(posedge clk) disable iff (rst || cross_rst || $time == 0) $rose(
+  assert property (@(posedge clk) disable iff (rst || cross_rst || !started) $rose(
       trip_q
   ) |-> $past(
       snapshot_tripped
@@ -44,7 +50,7 @@ module wdt_regs_checker
   else $error("wdt_regs: clk cause is not the snapshot's");
 
   a_clk_trip_held :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+  assert property (@(posedge clk) disable iff (rst || !started) $past(
       trip_q
   ) |-> trip_q && $stable(
       cause_q
@@ -52,36 +58,36 @@ module wdt_regs_checker
   else $error("wdt_regs: clk trip or cause changed before reset");
 
   a_event_only_when_idle :
-  assert property (@(posedge clk) disable iff (cross_rst || $time == 0) event_valid |-> !event_busy)
+  assert property (@(posedge clk) disable iff (cross_rst || !started) event_valid |-> !event_busy)
   else $error("wdt_regs: event sent while the crossing is busy");
 
   a_event_carries_config :
-  assert property (@(posedge clk) disable iff (rst || cross_rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || cross_rst || !started)
     event_valid |-> event_word.settings == config_q)
   else $error("wdt_regs: event without the current configuration");
 
   a_service_after_keys :
-  assert property (@(posedge clk) disable iff (rst || cross_rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || cross_rst || !started)
     event_valid && (event_word.kind == EventService) |->
       armed_q && write && (addr == RegKey) && (wdata == KeySecond))
   else $error("wdt_regs: service event without the second key");
 
   a_bad_key_sticky :
-  assert property (@(posedge clk) disable iff (cross_rst || $time == 0) $past(
+  assert property (@(posedge clk) disable iff (cross_rst || !started) $past(
       bad_key_q
   ) |-> bad_key_q)
   else $error("wdt_regs: bad-key flag cleared without a reset");
 
   a_lock_sticky :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $past(lock_q) |-> lock_q)
+  assert property (@(posedge clk) disable iff (rst || !started) $past(lock_q) |-> lock_q)
   else $error("wdt_regs: lock cleared without a reset");
 
   a_locked_config_holds :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) lock_q |=> $stable(config_q))
+  assert property (@(posedge clk) disable iff (rst || !started) lock_q |=> $stable(config_q))
   else $error("wdt_regs: configuration changed while locked");
 
   a_count_atomic :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !started)
     read && (addr == RegCountLo) |=> count_hi_q == $past(
       snapshot_count_hi
   ))
