@@ -239,3 +239,11 @@ Known issues
 * A status write that loses ``RETRY_LIMIT`` + 1 times leaves no DONE in CMD;
   the program finds out only by a time-out (``status_lost`` is a pin, not a
   register).
+* The unit benches (``mmio_bridge_t4``, ``mmio_bridge_t3``) drive the target
+  read data from the bench in every clock, not from a register-port slave;
+  the system bench (``system_wdt``) checks the watchdog's port accesses
+  against the watchdog model but does not run the bridge model.
+* OVERRUN from a CMD write event in the last S_WAIT clock is not reachable
+  from the sequencer: the CPU or host write that makes that event falls in
+  the S_STRB clock and takes the status strobe's register, so the status is
+  retried and carries OVERRUN. The benches test the retry case.

@@ -350,3 +350,18 @@ Known issues
   ``wdt_clk`` periods may be dropped (the crossing is flushed by the reset).
 * STATUS.OPEN and COUNT may come from different snapshots when they are read
   in two accesses; COUNT_LO and COUNT_HI always come from one.
+* The benches (``wdt_directed``, ``wdt_sweep``, ``system_wdt``) place every
+  ``clk`` edge on an even and every ``wdt_clk`` edge on an odd picosecond, so
+  the two clocks never share an edge, and a simulation has no metastability:
+  only the 3rd-edge crossing latency is exercised, never the 4th.
+* Reads of snapshot fields (STATUS, CTRL.ENABLED, COUNT) and of the ``clk``
+  copies of the trip and CAUSE are checked against every value that the lag
+  bounds of `Crossings and latency`_ allow at the read, not against one
+  value; KEY and CTRL writes are placed where the bounds decide their
+  outcome (the model refuses any other placement), so the outcome of a
+  key byte written while the snapshot is still changing is not tested.
+* The clock-ratio sweep runs nine ratios from 1:7 to 7:1 with one random
+  phase each on the bench's seed; the random sweep runs 20 configurations
+  with C up to 12 and O up to 6 ticks. A strap enable and a start event at
+  the same edge, and ``enable_strap`` or ``core_halted`` changing within two
+  ``wdt_clk`` clocks of a reset, are not tested.

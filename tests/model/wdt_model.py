@@ -13,6 +13,7 @@ import re
 from dataclasses import dataclass, replace
 from pathlib import Path
 
+from model.isa_model import load_package_constants
 from model.reg_port import RegisterMap
 
 PACKAGE_PATH = Path(__file__).resolve().parents[2] / "rtl" / "wdt" / "wdt_pkg.sv"
@@ -47,14 +48,7 @@ TRIP_COPY_EXTRA_CLK = 1
 def package_mismatches(path=PACKAGE_PATH):
     """(name, specification value, package value) for every constant that differs."""
     source = re.sub(r"//[^\n]*", "", Path(path).read_text())
-    found = {}
-    for name, value in re.findall(r"localparam\s+[^=;]*?\b(\w+)\s*=\s*([^;]+);", source):
-        match = re.fullmatch(r"\s*(\d*)'([hdb])([0-9a-fA-F_]+)\s*", value)
-        if match:
-            found[name] = int(match.group(3).replace("_", ""), {"h": 16, "d": 10, "b": 2}[
-                match.group(2)])
-        elif re.fullmatch(r"\s*\d+\s*", value):
-            found[name] = int(value)
+    found = load_package_constants(path)
     defaults = re.search(r"DefaultConfig\s*=\s*'\{([^}]*)\}", source)
     if defaults:
         for name, base, value in re.findall(r"(\w+)\s*:\s*\d*'([hdb])([0-9a-fA-F_]+)",

@@ -72,10 +72,25 @@ What works, as run on this branch:
   loads while the destination may sample. Each proof was also run on a copy
   with a planted fault, and failed there.
 
-Not yet in this branch: the models, unit benches and system bench of the
-companion blocks (written from their chapters, separately from the RTL),
-and their coverage, mutation and layout runs. Their known issues are listed
-at the end of each block's chapter.
+Tests of the companion blocks, with models written from their chapters
+(`tests/model/reg_port.py`, `wdt_model.py`, `bridge_model.py`):
+- `wdt_directed` and `wdt_sweep` (`tests/wdt/`): the register port and the
+  COUNT read side effect, enable by register and strap, every trip cause,
+  the window edges mid-tick and at exact edges, the warning point, lock,
+  freeze, reset of either domain, nine clock ratios from 1:7 to 7:1 with a
+  random phase, and random configurations; every output edge is compared
+  with the model;
+- `mmio_bridge_t4` and `mmio_bridge_t3` (`tests/bridge/`): the bridge on the
+  sequencer's MMIO registers, compared with its model clock by clock: every
+  command and target, BAD_CMD, OVERRUN, lost field writes, reset in a
+  command, random sequences;
+- `system_wdt` (`tests/system/`): the sequencer, the bridge and the watchdog
+  running `tests/cases/wdt_service.asm`: a serviced loop does not trip, a
+  stalled program trips LATE and an early service trips EARLY, as the model
+  says.
+
+Not yet: coverage, mutation and layout runs of the companion blocks. Their
+known issues are listed at the end of each block's chapter.
 
 ## Build and test
 
