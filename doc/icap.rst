@@ -326,5 +326,7 @@ Known issues
   channel, set while this one is served, is then lost to that channel's
   record. A routine that serves several channels writes back only bit n
   (the system bench does).
-* The proof covers ``CHANNELS`` = 4 only; the other widths are checked by
-  lint and elaboration only, until the benches run them.
+* The proof covers ``CHANNELS`` = 4 only; 1 and 8 are checked by lint,
+  elaboration and the unit benches (``icap_c1``, ``icap_c8``).
+* The benches change the pins only at falling clock edges, so the
+  metastable case (latency + 1 clock) is not simulated.

@@ -6,5 +6,5 @@ ICAP_LISTS = ["rtl/icap/icap.f", "rtl/icap/check.f"]
 BENCHES = [
     dict(name=f"icap_c{channels}", toplevel="overseer_icap", test_module="test_icap",
          file_lists=ICAP_LISTS, parameters={"CHANNELS": channels}, seed=seed, timeout_s=300)
-    for channels, seed in ((4, 6301), (1, 6302), (8, 6303))
+    for channels, seed in ((4, 6501), (1, 6502), (8, 6503))
 ]

@@ -9,6 +9,6 @@ BENCHES = [
     dict(name="icap_system", toplevel="tb_icap_system", test_module="test_icap_system",
          file_lists=SYSTEM_LISTS, sources=["tests/tb/tb_overseer_seq.sv",
                                       "tests/icap_system/tb_icap_system.sv"],
-         parameters={"RAM_BANKS": 2, "BAUD_DIV": 20, "CHANNELS": 4}, seed=6401,
+         parameters={"RAM_BANKS": 2, "BAUD_DIV": 20, "CHANNELS": 4}, seed=6504,
          timeout_s=600),
 ]

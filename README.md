@@ -82,15 +82,10 @@ What works, as run on this branch:
   come only from events with the event's timestamp and level, and the
   debounce rule holds; the same properties are concurrent assertions in the
   bound checkers. The proof was run on four copies with a planted fault
-  each, and failed on each. `make test` runs its model
-  (`tests/model/icap_model.py`), the unit benches `icap_c4`, `icap_c1` and
-  `icap_c8` (`tests/icap/`, one per `CHANNELS` value) and the system bench
-  `icap_system` (`tests/icap_system/`: the sequencer's interrupt routine
-  reads every capture through `mmio_bridge` into RAM); the interrupt
-  latency is printed on the `FIGURE` lines.
+  each, and failed on each.
 
 Tests of the companion blocks, with models written from their chapters
-(`tests/model/reg_port.py`, `wdt_model.py`, `bridge_model.py`):
+(`tests/model/reg_port.py`, `wdt_model.py`, `bridge_model.py`, `icap_model.py`):
 - `wdt_directed` and `wdt_sweep` (`tests/wdt/`): the register port and the
   COUNT read side effect, enable by register and strap, every trip cause,
   the window edges mid-tick and at exact edges, the warning point, lock,
@@ -104,7 +99,19 @@ Tests of the companion blocks, with models written from their chapters
 - `system_wdt` (`tests/system/`): the sequencer, the bridge and the watchdog
   running `tests/cases/wdt_service.asm`: a serviced loop does not trip, a
   stalled program trips LATE and an early service trips EARLY, as the model
-  says.
+  says;
+- `icap_c4`, `icap_c1` and `icap_c8` (`tests/icap/`, one per `CHANNELS`
+  value): the register port, the interrupt latency (printed on `FIGURE`
+  lines), the debounce threshold at D - 1, D and D + 1 tick clocks,
+  bouncing inputs, every edge select, overrun, atomic reads across a carry,
+  TIME wrap, reset in operation, all channels at once, random sequences;
+  every read and every `irq` change is compared with the model clock by
+  clock;
+- `icap_system` (`tests/icap_system/`): the sequencer, the bridge and
+  `overseer_icap` with its `irq` on the sequencer's `irq` pins; the
+  interrupt routine reads each capture through the bridge into RAM, read
+  back by REG_READ and compared with the model replayed on the recorded pins
+  and register-port strobes.
 
 Not yet: coverage, mutation and layout runs of the companion blocks. Their
 known issues are listed at the end of each block's chapter.
