@@ -123,6 +123,8 @@ code (``fault_e``)          value  cause
 ``FAULT_STACK_UNDERFLOW``   3      RETURN or RETLW at SP = 0
 ``FAULT_RETFIE_OUTSIDE``    4      RETFIE with INT_EN = 1
 ``FAULT_RAM_RANGE``         5      RAM access to a bank >= ``RAM_BANKS``
+``FAULT_RAM_PARITY``        6      the RAM byte read in Q3 has bad parity
+                                   (`Data RAM parity`_)
 ==========================  =====  =====================================================
 
 At the boundary of the faulting instruction (decision step 1):
@@ -131,7 +133,8 @@ At the boundary of the faulting instruction (decision step 1):
 * the code and the faulting PC (address of that instruction) are latched;
   only the first fault is latched;
 * the core halts with PC = the faulting PC; ``core_faulted`` = 1,
-  ``fault_code`` = the code; no interrupt entry;
+  ``fault_code`` = the code; no interrupt entry, no breakpoint check; the
+  halt cause is ``HALT_CAUSE_FAULT``;
 * the slot still took 4 clocks; ``obs_retire`` is 0 in it.
 
 A fault is cleared only by a core reset: RESET_CORE (``reset_req``) or the
@@ -184,10 +187,12 @@ request        accepted when               effect
                halted)                     a pulse in the Q4 clock halts at that boundary;
                                            the latch clears when the core halts (a fault
                                            included) and at a core reset
-``run_req``    halted and not faulted      the next clock is Q1 of the instruction at PC
+``run_req``    halted, not faulted and     the next clock is Q1 of the instruction at PC
+               the RAM initialized
                (ignored otherwise)
-``step_req``   halted and not faulted      run one instruction, plus an interrupt entry
-               (ignored otherwise)         due at its end, then halt; ``core_halted`` = 0
+``step_req``   halted, not faulted and     run one instruction, plus an interrupt entry
+               the RAM initialized         due at its end, then halt; ``core_halted`` = 0
+               (ignored otherwise)
                                            from the next clock until the boundary
 ``reset_req``  any time                    at the end of the request clock: every
                                            architectural register to its reset value,
@@ -196,7 +201,67 @@ request        accepted when               effect
 =============  ==========================  ==============================================
 
 A core reset does not touch the data RAM, the program memory, the MMIO
-registers or the host port, and it ignores the boot strap.
+registers or the host port, and it ignores the boot strap. It resets the
+stack entries, the breakpoints and the parity-inversion arm with the other
+registers, and sets the halt cause to ``HALT_CAUSE_RESET``.
+
+.. _breakpoints:
+
+Hardware breakpoints
+====================
+
+Two PC breakpoints (``BreakpointCount`` = 2), each an 11-bit address and an
+enable, in the debug address space (``DbgRegBp0L`` .. ``DbgRegBpEnable``,
+`Debug address map`_): written by REG_WRITE (so only while halted), read by
+REG_READ at any time. All reset to 0 (disabled) at a block or core reset.
+
+* At every boundary that does not fault, the next instruction (decision
+  step 4, `Boundary decision`_) is compared with each enabled breakpoint. On
+  a match the core halts there, before that instruction executes, with
+  PC = its address.
+* A breakpoint on 0x008 halts at an interrupt entry (IntReg holds the return
+  address). A breakpoint on a word skipped by a taken skip never matches; one
+  on the word after it halts at the skipping instruction's boundary, the
+  squashed slot dropped.
+* There is no check before the first instruction of a RUN or STEP: the core
+  resumes with Q1 at PC. So RUN or STEP from a breakpoint executes that
+  instruction and does not halt on it again at once; a loop through the
+  breakpoint halts on every pass.
+* A fault wins: at a faulting boundary no breakpoint is checked and the cause
+  is ``HALT_CAUSE_FAULT``. A breakpoint on an instruction that faults halts
+  before it; RUN or STEP then executes it, it faults, and the cause is fault.
+* A breakpoint, a HALT request and a completed step at the same boundary
+  make one halt; the cause is the first in the order of the next section.
+* Halt latency and the four-clock cycle are unchanged: the compare uses the
+  next-PC value that the boundary already forms.
+
+.. _halt-cause:
+
+Halt cause
+==========
+
+A 3-bit register (``halt_cause_e``) records why the core last stopped. It is
+set when the core halts and keeps its value while the core runs; REG_READ
+``DbgRegHaltCause`` and byte 6 of the STATUS response read it at any time.
+
+=====  =====================  =========================================================
+value  name                   set when
+=====  =====================  =========================================================
+0      ``HALT_CAUSE_NONE``    block reset with the strap at 0 (the core has not
+                              stopped since)
+1      ``HALT_CAUSE_BOOT``    block reset with the strap at 1
+2      ``HALT_CAUSE_HALT``    the core halts on a HALT request (``halt_req``)
+3      ``HALT_CAUSE_STEP``    a STEP completes
+4      ``HALT_CAUSE_BREAK0``  the next instruction is at enabled breakpoint 0
+5      ``HALT_CAUSE_BREAK1``  the next instruction is at enabled breakpoint 1
+6      ``HALT_CAUSE_FAULT``   a fault is latched
+7      ``HALT_CAUSE_RESET``   a core reset (RESET_CORE)
+=====  =====================  =========================================================
+
+When several causes meet at one boundary the first applies, in this order:
+fault, breakpoint 0, breakpoint 1, HALT request, step complete. (Both
+breakpoints on one address: breakpoint 0.) A HALT while already halted does
+not change the cause.
 
 Halt latency
 ------------
@@ -239,21 +304,28 @@ signal             dir   meaning
 ``fault_pc``       out   latched faulting PC
 ``pc``             out   PC of the next instruction to execute
 ``in_interrupt``   out   INT_EN = 0
-``reg_index``      in    ``DbgReg*`` index (`Debug address map`_)
-``reg_rdata``      out   combinational value of the register at ``reg_index``
+``halt_cause``     out   the halt-cause register (`Halt cause`_)
+``reg_view``       out   every debug register at once, ``DbgRegCount`` bytes indexed
+                         by ``DbgReg*`` (`Debug address map`_); the value each one
+                         reads as
+``reg_index``      in    ``DbgReg*`` index of ``reg_write``
 ``reg_write``      in    pulse, only while halted: write at the end of the clock
 ``reg_wdata``      in    data of ``reg_write``
 ``ram_read``       in    RAM read request, held until ``ram_grant``
 ``ram_write``      in    RAM write request, held until ``ram_grant``
 ``ram_addr``       in    physical RAM address, held with the request
 ``ram_wdata``      in    write data, held with the request
-``ram_grant``      out   request served in this clock
+``ram_grant``      out   request served in this clock; 0 during the RAM initialization
 ``ram_rdata``      out   read data, valid in the grant clock (combinational read)
+``ram_parity_error``  out   with the grant of a read: the word read has bad parity
 =================  ====  ===========================================================
 
-Registers change only at the edge ending Q4, so ``reg_rdata`` sampled in any
-clock is a value between two instructions. A multi-byte read while running may
-take its bytes from different boundaries. ``cmd_exec`` checks values before a
+Registers change only at the edge ending Q4, so ``reg_view`` sampled in any
+clock is one state between two instructions. ``cmd_exec`` samples every byte
+of a REG_READ of core registers from ``reg_view`` in one clock, so the bytes
+of one read always belong together, whether the core runs or is halted. A
+multi-byte RAM read while running takes one byte a free phase and may span
+instructions; each byte is still a value between two instructions. ``cmd_exec`` checks values before a
 ``reg_write``; the core stores them as given (STATUS bit 6 forced 0, the IF
 bits of an INTCON write ORed with a same-clock hardware set).
 
@@ -277,4 +349,6 @@ halted/faulted    \-     host                 host
 Reads are granted in any clock where the core does not own the read port (not
 Q3 while running, whether or not the instruction reads RAM; any clock while
 halted), so a read waits at most one clock. Writes are granted only while
-halted. A read while running sees the RAM between two instructions.
+halted. A read while running sees the RAM between two instructions. During
+the RAM initialization after a block reset the initialization owns the write
+port and nothing is granted (`Initialization after reset`_).

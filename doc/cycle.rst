@@ -22,9 +22,9 @@ Q2     DECODE     ``rom_data`` captured into IR at the edge ending Q2 (0x0000 = 
 Q3     EXECUTE    operand read (RAM address registered at the end of Q2 from the
                   incoming word, BANK and FSR): RAM read port, SFR, or MMIO
                   (``read_strobe``), captured at the end of Q3; RAM range check
-Q4     WRITEBACK  ALU on the captured operand; RAM write port, W, SFRs, MMIO
-                  ``write_strobe``, stack, flags; at the edge ending Q4: the
-                  boundary decision
+Q4     WRITEBACK  ALU on the captured operand; parity check of a captured RAM
+                  operand; RAM write port, W, SFRs, MMIO ``write_strobe``, stack,
+                  flags; at the edge ending Q4: the boundary decision
 =====  =========  ==================================================================
 
 Fetch and execute timing
@@ -87,19 +87,44 @@ order  condition                    effect
                                     jump/call/return target, or PC+1 with bits
                                     replaced by a PCL/PCH write
 3      interrupt due                IntReg <= next PC; INT_EN <= 0; PC <= 0x008
-4      halt requested, or a step    core halts; PC = the value after steps 2 and 3
-       has completed
+4      halt requested, a step has   core halts; PC = the value after steps 2 and 3;
+       completed, or the next       the halt cause is recorded (`Halt cause`_)
+       instruction is at an
+       enabled breakpoint
 =====  ===========================  ==================================================
+
+"The next instruction" in step 4 is the one that would execute next: the
+value of PC after steps 2 and 3, or, at the boundary of a taken skip, the
+address after the skipped one (the squashed slot is dropped when the core
+halts there, `Interrupts and halts on a skip`_). So a breakpoint on 0x008
+halts at an interrupt entry, and a breakpoint on a skipped word never
+matches (`Hardware breakpoints`_).
 
 Consequences:
 
 * A halt and an interrupt at the same boundary both happen: the entry is made
   and the core halts at 0x008. An interrupt is never delayed by a halt.
-* A fault at a boundary takes no interrupt entry and ignores the halt request
-  (the core halts anyway).
+* A fault at a boundary takes no interrupt entry, ignores the halt request
+  and checks no breakpoint (the core halts anyway, with cause fault).
 * Interrupt entry and halt take no clock of their own: the next instruction
   (at 0x008 for an entry) starts Q1 in the clock after the boundary, or the
   core is halted in that clock.
+
+.. _parity-timing:
+
+Where the parity check sits
+===========================
+
+The RAM wrapper stores 9-bit words {parity, byte}. The core's operand read
+uses the read port in Q3 and the 9 bits are captured at the edge ending Q3,
+with the byte, into the operand register it already had. In Q4 a 9-input XOR
+of that register gives the parity error, which joins the fault inputs of the
+boundary decision at the edge ending Q4. The XOR sits on a register output
+and feeds the same fault logic as the RAM range check, so the check adds
+neither a clock nor a phase: its path is one XOR tree (four levels) plus the
+fault multiplexer within a 27.127 ns clock, which ``make pnr`` times at both
+corners. A host read is checked in its grant clock on the word the read port
+returns (`Data RAM parity`_).
 
 Program-memory bus
 ==================
@@ -175,5 +200,7 @@ entry due at its end, then halted::
    core_running  0    1    1    1    1    0
 
 While halted the phase generator is stopped and no phase has an effect; the
-core drives ``rom_re`` = 0 and ``core_running`` = 0. ``core_running`` is always
+core drives ``rom_re`` = 0 and ``core_running`` = 0. During the RAM
+initialization after a block reset (`Initialization after reset`_) the core
+is halted in this sense whatever the strap says. ``core_running`` is always
 the complement of ``core_halted``, during a step too.

@@ -204,6 +204,30 @@ Frame receiver (frame_rx)
   NAK). If ``cmd_exec`` is not ready in that clock the descriptor is dropped.
   ``frame_rx`` is back in HUNT at once.
 
+.. _payload-ownership:
+
+Payload ownership
+-----------------
+
+The payload buffer of ``frame_rx`` has one owner at a time; the ownership
+does not rest on character timing.
+
+* ``cmd_exec`` takes the descriptor's header fields (error, command, SEQ,
+  LEN, CRC) into its own registers in the ``valid`` clock. It owns the
+  payload buffer from the ``valid`` clock of a descriptor it takes, and
+  raises ``cmd_if.payload_hold`` from the next clock for as long as it still
+  reads the payload (argument checks, REG_WRITE data, PROG_WRITE words).
+  ``frame_rx`` owns the buffer whenever ``payload_hold`` is 0 and no
+  descriptor is being handed over.
+* While ``payload_hold`` is 1, ``frame_rx`` writes nothing into the buffer.
+  A payload byte of a new frame that arrives then is counted and folded
+  into the CRC, but not stored, and that frame is answered ``NakBusy``: it
+  arrived while the block was still executing the previous one. At every
+  legal ``BAUD_DIV`` the first payload byte of the next frame comes at least
+  four characters (2,560 clocks) after the hand-over, far later than the
+  hold (at most about 40 clocks), so the host never sees this.
+* A bound assertion checks that no payload byte changes while held.
+
 Commands
 ========
 
@@ -216,7 +240,7 @@ follows in the next clock. Every other command has its arguments checked in
 the clock after ``cmd_if.valid`` and acts from the clock after that.
 PROG_WRITE drives one word a clock, strobes back to back (`Host load
 (PROG_WRITE)`_); it reads the words from the frame receiver's payload buffer,
-which holds until the next frame's payload arrives.
+which it holds meanwhile (`Payload ownership`_).
 
 ====  ==============  ===========  ======================================  =================================  ====================
 CMD   name            LEN          request payload                         ACK payload                        refused with
@@ -228,8 +252,10 @@ CMD   name            LEN          request payload                         ACK p
                                                                                                               CoreRunning
 0x05  RESET_CORE      0            \-                                      \- (0)                             \-
 0x06  STATUS          0            \-                                      state fault_code fault_pc_hi       \-
-                                                                           fault_pc_lo pc_hi pc_lo (6)
-0x10  REG_READ        3            addr_hi addr_lo count (1..32)           count bytes                        BadArgument
+                                                                           fault_pc_lo pc_hi pc_lo
+                                                                           halt_cause (7)
+0x10  REG_READ        3            addr_hi addr_lo count (1..32)           count bytes                        BadArgument,
+                                                                                                              RamParity
 0x11  REG_WRITE       3            addr_hi addr_lo data                    \- (0)                             BadArgument,
                                                                                                               CoreRunning
 0x20  PROG_WRITE      4..34 even   addr_hi addr_lo, N words hi lo          \- (0)                             BadArgument,
@@ -249,7 +275,8 @@ Package names: ``CmdInfo`` .. ``CmdMmioWrite``; ``LenNone``, ``LenRegRead``,
 State byte (INFO, STATUS): bit 0 running, bit 1 halted, bit 2 faulted, bit 3
 in interrupt (INT_EN = 0); bits 7..4 are 0 (``StateRunning`` ..
 ``StateInInterrupt``). PC is the PC of the next instruction; fault PC and
-fault code are 0 when no fault is latched.
+fault code are 0 when no fault is latched. ``halt_cause`` is the halt-cause
+register (``halt_cause_e``, `Halt cause`_), 0..7.
 
 Rules per command:
 
@@ -262,8 +289,13 @@ Rules per command:
 * RESET_CORE: any time, ACK after the reset.
 * REG_READ: every address addr .. addr+count-1 must be valid
   (`Debug address map`_) and count 1..32, else ``NakBadArgument``.
-  Allowed while running: RAM bytes are read in free phases, registers between
-  instructions.
+  Allowed while running. Core registers (0x1000 ..): all ``count`` bytes are
+  sampled in one clock from ``reg_view``, one state between two
+  instructions, so related registers (PCL and PCH, W and FSR) never tear.
+  RAM bytes are read one a free phase and may come from different
+  instructions while the core runs. A RAM byte with bad parity
+  (`Data RAM parity`_) makes the whole read ``NakRamParity``: no byte is
+  returned. RAM reads wait for the end of the RAM initialization.
 * REG_WRITE: invalid address, read-only register, or a value out of the
   register's range -> ``NakBadArgument``; running -> ``NakCoreRunning``.
 * PROG_WRITE: addr + N > 2048 or any word > 0x3FFF -> ``NakBadArgument``;
@@ -296,17 +328,27 @@ address                        register        reads as      REG_WRITE accepts
 0x1008 (``DbgRegIntRegL``)     IntReg[7:0]     0x00..0xFF    0x00..0xFF
 0x1009 (``DbgRegIntRegH``)     IntReg[10:8]    0..7          0..7
 0x100A (``DbgRegIntEn``)       INT_EN          0, 1          0, 1
-0x100B (``DbgRegFaultCode``)   fault code      0..5          read only
+0x100B (``DbgRegFaultCode``)   fault code      0..6          read only
 0x100C (``DbgRegFaultPcL``)    fault PC[7:0]   0x00..0xFF    read only
 0x100D (``DbgRegFaultPcH``)    fault PC[10:8]  0..7          read only
+0x100E (``DbgRegHaltCause``)   halt cause      0..7          read only
+0x100F (``DbgRegParityInject``) parity arm     0, 1          0, 1 (1 arms, 0 disarms)
 0x1010 + 2i, i = 0..7          stack i         low byte      0x00..0xFF
 0x1011 + 2i, i = 0..7          stack i         high, 0..7    0..7
+0x1020 (``DbgRegBp0L``)        bp0[7:0]        0x00..0xFF    0x00..0xFF
+0x1021 (``DbgRegBp0H``)        bp0[10:8]       0..7          0..7
+0x1022 (``DbgRegBp1L``)        bp1[7:0]        0x00..0xFF    0x00..0xFF
+0x1023 (``DbgRegBp1H``)        bp1[10:8]       0..7          0..7
+0x1024 (``DbgRegBpEnable``)    enables         0..3          0..3 (bit i: breakpoint i)
 =============================  ==============  ============  =========================
 
 ``DbgRegBase`` = 0x1000, ``DbgRegStackFirst`` = 0x10, ``DbgRegStackLast`` =
-0x1F. Every other address (RAM_BANKS x 128 .. 0x0FFF, 0x100E, 0x100F,
-0x1020 .. 0xFFFF) is invalid. PCL/PCH here are the PC of the next instruction,
-not the PC+1 seen by the SFRs. The SP write does not change stack entries.
+0x1F, ``DbgRegLast`` = 0x24, ``DbgRegCount`` = 37. Every other address
+(RAM_BANKS x 128 .. 0x0FFF, 0x1025 .. 0xFFFF) is invalid. PCL/PCH here are
+the PC of the next instruction, not the PC+1 seen by the SFRs. The SP write
+does not change stack entries. A REG_WRITE to a RAM address stores good
+parity, or inverted parity once after ``DbgRegParityInject`` was armed
+(`Data RAM parity`_).
 
 Response status codes
 =====================
@@ -325,8 +367,10 @@ value  name                     cause                                           
                                 running
 0x08   ``NakCoreFaulted``       RUN or STEP while faulted                           received
 0x09   ``NakTimeout``           inter-byte timeout inside a frame                   0
-0x0A   ``NakBusy``              a frame completed while a response was owed         received
+0x0A   ``NakBusy``              a frame completed while a response was owed, or a   received
+                                payload byte came while the buffer was held
 0x0B   ``NakMmioLost``          MMIO_WRITE lost to a same-clock CPU write           received
+0x0C   ``NakRamParity``         REG_READ met a RAM byte with bad parity             received
 =====  =======================  ==================================================  =========
 
 A NAK means the block's state is unchanged by the frame.
@@ -355,6 +399,9 @@ core running                       cmd_exec            ``NakCoreRunning``       
 core faulted                       cmd_exec            ``NakCoreFaulted``                          none
 MMIO write lost to the CPU         mmio_regs,          ``NakMmioLost``                             host value not written
                                    cmd_exec
+RAM parity error on a host read    seq_core, cmd_exec  ``NakRamParity``                            none
+payload byte while the buffer is   frame_rx            ``NakBusy``                                 none
+held
 block reset in a frame             \-                  no response to the partial frame            block reset; last frame
                                                                                                    forgotten
 =================================  ==================  ==========================================  ==========================
@@ -373,7 +420,7 @@ Overall check order
 4. Retransmission: same SEQ and CRC as the last frame executed with ACK.
 5. Argument (``NakBadArgument``).
 6. Core state (``NakCoreFaulted``, then ``NakCoreRunning``).
-7. Execution (ACK, or ``NakMmioLost``).
+7. Execution (ACK, ``NakMmioLost`` or ``NakRamParity``).
 
 Busy
 ====

@@ -41,6 +41,36 @@ Example, ``RAM_BANKS`` = 2: after ``MOVLB 1`` f = 0x10 is RAM 0x090; after
 ``MOVLB 2`` any RAM access faults; after ``MOVLB 16`` with FSR = 0xFF, INDF is
 RAM 0x0FF; after ``MOVLB 18`` any INDF access faults.
 
+.. _ram-init:
+
+Initialization after reset
+==========================
+
+After every block reset the hardware writes 0x00 with good parity to every
+data RAM byte, one byte a clock, address 0 up to ``RAM_BANKS`` x 128 - 1:
+``RAM_BANKS`` x 128 clocks (128 at ``RAM_BANKS`` = 1, 256 at 2, 2,048 at 16),
+starting in the first clock after the reset is released inside the block.
+
+::
+
+   clock after reset release   0     1     2    ...   D-1    D
+   RAM write (address)         0     1     2    ...   D-1    -       D = RAM_BANKS x 128
+   core                        halted, whatever the strap         strap 0: Q1 at 0x000
+   host RAM grant              0     0     0    ...   0      as in `RAM sharing by phase`_
+
+* The core does not start before the last initialization write: not by the
+  strap, not by RUN, not by STEP (``run_req`` and ``step_req`` are ignored
+  meanwhile). With the strap at 0 the first fetch (``rom_re`` = 1, Q1 at
+  0x000) is in clock D; with the strap at 1 the core stays halted.
+* Host RAM requests are not granted before clock D; they wait.
+* No other writer touches the RAM during the initialization.
+* No request frame can complete during it: the shortest frame is 6
+  characters of 10 bits, 960 ticks, that is 3,840 clocks at the smallest
+  ``BAUD_DIV`` (``BaudDivMin`` = 4), more than the longest initialization of
+  2,048 clocks. So the host never sees it; a checker asserts both facts.
+* RESET_CORE does not re-initialize the RAM: a debugger that resets the core
+  keeps its data.
+
 The SFR file
 ============
 
@@ -123,11 +153,59 @@ BANK       5        MOVLB target: RAM bank 0..15 or SFR file (16..31)           
 FSR        8        INDF pointer (also SFR 21)                                  0
 PC         11       address of the next instruction to execute                  0x000
 SP         4        stack entries in use, 0..8                                  0
-stack      8 x 11   return addresses; entry i is written by the push at SP = i  not reset
+stack      8 x 11   return addresses; entry i is written by the push at SP = i  0x000
 IntReg     11       return address of the interrupt in service                  0
 INT_EN     1        1 = no interrupt in service; 0 blocks nesting               1
 fault      3 + 11   latched fault code (``fault_e``) and faulting PC            0, 0
+cause      3        halt cause (``halt_cause_e``, `Halt cause`_)                note 1
+bp0, bp1   2 x 11   hardware breakpoint addresses (`Hardware breakpoints`_)     0x000
+bp_en      2        breakpoint enables, bit i for breakpoint i                  0
+inject     1        one-shot parity inversion armed (`Data RAM parity`_)        0
 =========  =======  ==========================================================  =======
 
-STATUS and INTCON reset to 0. The data RAM is not reset: software
-initializes what it uses (tests run from random initial state).
+Note 1: ``HALT_CAUSE_BOOT`` after a block reset with the strap at 1,
+``HALT_CAUSE_NONE`` with it at 0, ``HALT_CAUSE_RESET`` after a core reset.
+
+STATUS and INTCON reset to 0. Every register in this table, the stack
+entries included, takes its reset value at a block reset and at a core reset
+(RESET_CORE), except the halt cause as noted. The data RAM is cleared by the
+hardware initialization after a block reset only (`Initialization after
+reset`_); a core reset leaves it as it is.
+
+.. _ram-parity:
+
+Data RAM parity
+===============
+
+Each data RAM byte is stored with one even-parity bit beside it in the RAM
+wrapper (9-bit words, ``RamWordWidth``): the bit is the XOR of the 8 data
+bits, so a good word has an even number of ones among its 9 bits. Every
+writer generates it: the initialization, the core's Q4 write and the host's
+REG_WRITE.
+
+=====================================  =======================================================
+read                                   on a parity error
+=====================================  =======================================================
+core operand read in Q3 (direct or     fault ``FAULT_RAM_PARITY``: the instruction is not
+INDF) of an instruction that uses the  executed (all its writes suppressed), its PC is latched
+byte                                   as the faulting PC, the core halts (`Faults`_)
+host REG_READ of a RAM address         ``NakRamParity``; no data is returned and nothing
+                                       changes; the byte keeps its bad parity
+=====================================  =======================================================
+
+The instructions that use the byte read are those with R in the *f* column
+of the instruction table: every byte-oriented instruction with an f operand
+except MOVWF and CLRF (ADDWF, ANDWF, COMF, DECF, DECFSZ, INCF, INCFSZ,
+IORWF, MOVF, RLF, RRF, SUBWF, SWAPF, XORWF), and all four bit-oriented
+instructions (BCF and BSF read, modify and write the byte). MOVWF and CLRF
+write the byte without reading it, so they overwrite a bad byte with good
+parity and no fault; so does a host REG_WRITE. Squashed slots read nothing.
+An access that is a RAM range fault reads no RAM and reports
+``FAULT_RAM_RANGE``.
+
+Test access: the debug register ``DbgRegParityInject`` (REG_WRITE, so only
+while halted) arms a one-shot inversion. While it is 1, the next RAM write
+(a core write of an instruction that retires, or a host REG_WRITE of a RAM
+address) stores the inverted parity bit, and the arm clears in the same
+clock. A faulting instruction writes nothing and leaves the arm set. A core
+reset and a block reset clear it. The initialization is never inverted.
