@@ -137,6 +137,27 @@ instruction boundary (or at a core reset), so the owner never changes inside
 an instruction. ``rom_we`` comes only from the host side; both masters see
 ``rom_data``.
 
+External timing budget
+----------------------
+
+At 36.864 MHz (27.127 ns) the block gives the program memory, measured from
+the edge that starts Q1 (or the first clock of a host read):
+
+=================================  ===========================================
+signal                             budget (``flow/constraint.sdc``)
+=================================  ===========================================
+``rom_addr``, ``rom_re``,          valid at the pins 0.75 period after the edge
+``rom_we``, ``rom_wdata``          (a quarter period is left outside)
+``rom_data``                       needed at the pins 1.25 periods after the
+                                   edge; it is captured at the end of the
+                                   second clock, a two-cycle path
+=================================  ===========================================
+
+So an asynchronous memory has half a period (13.6 ns) of access time, and a
+synchronous one, which takes the address at the end of Q1, a quarter period
+(6.8 ns) of clock-to-output. ``make pnr`` checks the block's side of both at
+the slow and the fast corner.
+
 Host load (PROG_WRITE)
 ----------------------
 
