@@ -14,6 +14,9 @@ block                       does                                       chapter
 ``mmio_bridge``             lets a sequencer program reach the         `MMIO bridge`_
                             register ports of up to four companion
                             blocks through four MMIO registers
+``overseer_safe_out``       safe-state output driver: readback,        `Safe-state output driver`_
+                            staggered test pulses, asynchronous safe
+                            request, keyed unlock
 ``overseer_wdt``            windowed watchdog on its own clock         `Windowed watchdog`_
 ==========================  =========================================  ==========================
 

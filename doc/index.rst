@@ -47,5 +47,6 @@ Where this specification departs from a reference document it says so
 .. include:: mmio.rst
 .. include:: companion.rst
 .. include:: mmio_bridge.rst
+.. include:: safe_out.rst
 .. include:: wdt.rst
 .. include:: verification.rst
