@@ -7,6 +7,11 @@ CHECK_LIST := rtl/overseer_seq_check.f
 WDT_TOP := overseer_wdt
 WDT_LIST := rtl/wdt/wdt.f
 WDT_CHECK_LIST := rtl/wdt/check.f
+SAFE_TOP := overseer_safe_out
+SAFE_LIST := rtl/safe_out/safe_out.f
+SAFE_CHECK_LIST := rtl/safe_out/check.f
+SAFE_SMALL := -GOUTPUTS=3 "-GSAFE_VALUE=3'b101"
+SAFE_ONE := -GOUTPUTS=1 "-GSAFE_VALUE=1'b1"
 BRIDGE_TOP := mmio_bridge
 BRIDGE_LIST := rtl/mmio_bridge/mmio_bridge.f
 BRIDGE_CHECK_LIST := rtl/mmio_bridge/check.f
@@ -28,6 +33,9 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_LIST) -GRAM_BANKS=16
 	verilator --lint-only -Wall --top-module $(WDT_TOP) -f $(WDT_LIST) -f $(WDT_CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(WDT_TOP) -f $(WDT_LIST)
+	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST)
+	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) $(SAFE_SMALL)
+	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) $(SAFE_ONE)
 	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
 
@@ -36,6 +44,9 @@ lint-slang:
 	slang --top $(TOP) -Werror -f $(RTL_LIST) -GRAM_BANKS=1
 	slang --top $(WDT_TOP) -Werror -f $(WDT_LIST) -f $(WDT_CHECK_LIST)
 	slang --top $(WDT_TOP) -Werror -f $(WDT_LIST)
+	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST)
+	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) $(SAFE_SMALL)
+	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) $(SAFE_ONE)
 	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
 	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
 

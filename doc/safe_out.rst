@@ -22,7 +22,7 @@ without a clock. Named constants are in the package ``safe_out_pkg``.
    lockstep_error 2ff>|                      | out_q[]                                          |
    safe_req_n --2ff-->|                      v                                                  |
         |             | safe_out_gate: one AND or OR per output ------------------------------->|--> out_drive[]
-        +------------>|   force = NOT safe_req_n OR rst                                         |
+        +------------>|   force_safe = NOT safe_req_n OR rst                                    |
                       +-------------------------------------------------------------------------+
 
    2ff = sync_2ff; rst = the block's reset from its reset_sync
@@ -306,22 +306,22 @@ Asynchronous safe path
 
 Between ``out_q`` and each ``out_drive`` bit there is exactly one gate, of a
 kind chosen by the output's safe value, with one input from ``out_q[i]`` and
-one from the shared ``force`` or ``release`` net:
+one from the shared ``force_safe`` or ``drive_enable`` net:
 
 ::
 
    safe_req_n --------------+------\
-                            | AND   )---+-------------------------------> release
+                            | AND   )---+-------------------------------> drive_enable
    rst (reset_sync) --[>o]--+------/    |
-                                        +--[>o]-------------------------> force
+                                        +--[>o]-------------------------> force_safe
 
    SAFE_VALUE[i] = 0:                      SAFE_VALUE[i] = 1:
-   out_q[i] ---+------\                    out_q[i] ---+------\
-               | AND   )--- out_drive[i]               | OR    )--- out_drive[i]
-   release ----+------/                    force ------+------/
+   out_q[i] -------+------\                out_q[i] -------+------\
+                   | AND   )--- out_drive[i]               | OR    )--- out_drive[i]
+   drive_enable ---+------/                force_safe -----+------/
 
-``release`` = ``safe_req_n`` AND NOT ``rst``; ``force`` = NOT ``release``.
-While ``force`` = 1 each output shows its safe value whatever ``out_q`` does:
+``drive_enable`` = ``safe_req_n`` AND NOT ``rst``; ``force_safe`` = NOT
+``drive_enable``. While ``force_safe`` = 1 each output shows its safe value whatever ``out_q`` does:
 0 is the controlling value of the AND, 1 that of the OR.
 
 Why it is glitch-free: each output gate has two inputs from independent
@@ -395,7 +395,7 @@ register port, assert, among others:
 
 * in the safe state every output equals its safe value: SAFE = 1 implies
   ``out_q`` = ``command`` = ``SAFE_VALUE`` and ``out_drive`` =
-  ``SAFE_VALUE``; ``force`` = 1 implies ``out_drive`` = ``SAFE_VALUE``;
+  ``SAFE_VALUE``; ``force_safe`` = 1 implies ``out_drive`` = ``SAFE_VALUE``;
 * no exit while a cause is active: SAFE goes from 1 to 0 only at the edge
   ending a clock with an accepted second unlock byte (ARMED, 0x3C, SETTLED,
   ACTIVE = 0), and never at an edge ending a clock with ACTIVE /= 0;

@@ -17,6 +17,9 @@ foreach banks {2 16} {
 # Companion blocks: top, file list, parameter overrides.
 foreach {top list params} {
   overseer_wdt rtl/wdt/wdt.f {}
+  overseer_safe_out rtl/safe_out/safe_out.f {}
+  overseer_safe_out rtl/safe_out/safe_out.f {-GOUTPUTS=3 -GSAFE_VALUE=3'b101}
+  overseer_safe_out rtl/safe_out/safe_out.f {-GOUTPUTS=1 -GSAFE_VALUE=1'b1}
   mmio_bridge rtl/mmio_bridge/mmio_bridge.f {}
   mmio_bridge rtl/mmio_bridge/mmio_bridge.f {-GTARGETS=1 -GRETRY_LIMIT=0}
 } {
