@@ -33,8 +33,9 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_LIST) -GRAM_BANKS=16
 	verilator --lint-only -Wall --top-module $(WDT_TOP) -f $(WDT_LIST) -f $(WDT_CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(WDT_TOP) -f $(WDT_LIST)
+	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST)
-	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) $(SAFE_SMALL)
+	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST) $(SAFE_SMALL)
 	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) $(SAFE_ONE)
 	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
@@ -44,8 +45,9 @@ lint-slang:
 	slang --top $(TOP) -Werror -f $(RTL_LIST) -GRAM_BANKS=1
 	slang --top $(WDT_TOP) -Werror -f $(WDT_LIST) -f $(WDT_CHECK_LIST)
 	slang --top $(WDT_TOP) -Werror -f $(WDT_LIST)
+	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST)
 	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST)
-	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) $(SAFE_SMALL)
+	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST) $(SAFE_SMALL)
 	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) $(SAFE_ONE)
 	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
 	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) $(BRIDGE_SMALL)

@@ -1,0 +1,74 @@
+// safe_out_binds: attaches the overseer_safe_out checkers: the top with its
+// register port, the output control and the register file.
+bind overseer_safe_out reg_port_checker #(
+    .ADDR_WIDTH(SafeOutAddrWidth)
+) u_reg_port_checker (
+    .clk  (clk),
+    .rst  (rst),
+    .addr (reg_addr),
+    .wdata(reg_wdata),
+    .write(reg_write),
+    .read (reg_read),
+    .rdata(reg_rdata)
+);
+
+bind overseer_safe_out overseer_safe_out_checker #(
+    .OUTPUTS   (OUTPUTS),
+    .SAFE_VALUE(SAFE_VALUE)
+) u_overseer_safe_out_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .out_drive      (out_drive),
+    .safe_state     (safe_state),
+    .safe_req_n     (safe_req_n),
+    .readback       (readback),
+    .readback_sync  (readback_sync),
+    .wdt_trip       (wdt_trip),
+    .wdt_trip_sync  (wdt_trip_sync),
+    .lockstep_error (lockstep_error),
+    .lockstep_sync  (lockstep_sync),
+    .safe_req_n_sync(safe_req_n_sync)
+);
+
+bind safe_out_ctrl safe_out_ctrl_checker #(
+    .OUTPUTS   (OUTPUTS),
+    .SAFE_VALUE(SAFE_VALUE)
+) u_safe_out_ctrl_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .safe_q       (safe_q),
+    .cause_q      (cause_q),
+    .active       (active),
+    .rb_fault_q   (rb_fault_q),
+    .tp_fault_q   (tp_fault_q),
+    .command_q    (command_q),
+    .out_q        (out_q),
+    .settle_q     (settle_q),
+    .settle_time  (link.timing.settle),
+    .pulse_q      (pulse_q),
+    .slot_q       (slot_q),
+    .tp_enable    (link.tp_enable),
+    .readback_sync(readback_sync),
+    .wdt_trip_sync(wdt_trip_sync),
+    .lockstep_sync(lockstep_sync),
+    .safe_req_sync(safe_req_sync),
+    .unlock       (link.unlock)
+);
+
+bind safe_out_regs safe_out_regs_checker #(
+    .OUTPUTS(OUTPUTS)
+) u_safe_out_regs_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .addr         (port.addr),
+    .wdata        (port.wdata),
+    .write        (port.write),
+    .armed_q      (armed_q),
+    .timing_q     (timing_q),
+    .tp_enable_q  (tp_enable_q),
+    .safe         (link.safe),
+    .settled      (link.settled),
+    .active       (link.active),
+    .unlock       (link.unlock),
+    .command_write(link.command_write)
+);
