@@ -405,10 +405,22 @@ register port, assert, among others:
   state; ARMED only in the safe state.
 
 The causes are restated once, from the table above, in ``safe_out_cause_ref``;
-the checker and the proof compare ACTIVE with it. The two properties of the
-first two bullets are proved by SymbiYosys on ``overseer_safe_out`` itself,
-synchronizers included, with every pin free after an initial reset
-(``formal/safe_out``, k-induction).
+the checker and the proof compare ACTIVE with it. SymbiYosys proves on
+``overseer_safe_out`` itself, synchronizers included, with every pin free
+after an initial reset and ``SAFE_VALUE`` = 0xA5 (both gate kinds), by
+k-induction (``formal/safe_out``, task ``prove``):
+
+* SAFE = 1 implies ``out_q`` = ``command`` = ``SAFE_VALUE`` and
+  ``out_drive`` = ``SAFE_VALUE``; ``force_safe`` = 1 implies ``out_drive`` =
+  ``SAFE_VALUE``, in every state, with or without a clock edge;
+* after a clock with an active cause (as restated) SAFE = 1; SAFE falls only
+  after a clock with an unlock and no active cause; an unlock comes only from
+  the second key byte written while ARMED, in the safe state, settled and with
+  ACTIVE = 0; ARMED only in the safe state; ACTIVE equals the restated causes.
+
+Its task ``cover`` reaches an unlock, a test pulse, a test-pulse mismatch, a
+readback mismatch and a safe request outside the safe state, so that none of
+these properties holds vacuously.
 
 Tests (from this chapter)
 =========================

@@ -1,0 +1,32 @@
+// overseer_safe_out_props: at the pins, every output at its safe value in
+// the safe state, and while the safe request or the reset forces it. The
+// design starts in reset; every pin is free afterwards.
+module overseer_safe_out_props #(
+    parameter int unsigned OUTPUTS = 8,
+    parameter logic [OUTPUTS-1:0] SAFE_VALUE = '0
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               rst,
+    input logic               safe_req_n,
+    input logic               safe_state,
+    input logic [OUTPUTS-1:0] out_drive
+);
+
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge clk) begin
+    past_valid <= 1'b1;
+  end
+
+  always_comb begin
+    if (!past_valid) begin
+      assume (!rst_n);
+    end
+    a_forced_safe : assert (!(!safe_req_n || rst) || (out_drive == SAFE_VALUE));
+    if (past_valid) begin
+      a_safe_state_outputs : assert (!safe_state || (out_drive == SAFE_VALUE));
+    end
+  end
+
+endmodule
