@@ -49,6 +49,7 @@ sequencer's top does not change for them.
 | block | top | file lists | does |
 |---|---|---|---|
 | register port | `reg_port_if` (interface) | `rtl/regport/regport.f`, `rtl/regport/check.f` | 8-bit synchronous port: address (4 to 6 bits), write and read strobes, read data in the strobe's clock |
+| safe-state output driver | `overseer_safe_out` | `rtl/safe_out/safe_out.f`, `rtl/safe_out/check.f` | `OUTPUTS` (1..8, default 8) outputs with parameter safe values; settle-timed readback compare, staggered test pulses, safe state on readback or test-pulse fault, watchdog trip, lockstep error or safe request, left by a two-byte unlock with no cause active; `safe_req_n` also forces the safe values through one gate per output without a clock (chapter `doc/safe_out.rst`) |
 | MMIO bridge | `mmio_bridge` | `rtl/mmio_bridge/mmio_bridge.f`, `rtl/mmio_bridge/check.f` | a sequencer program reaches up to four register ports through MMIO registers 28..31; read data and status return through the field write port, a lost field write is retried |
 | windowed watchdog | `overseer_wdt` | `rtl/wdt/wdt.f`, `rtl/wdt/check.f` | counter and windows on its own `wdt_clk`; two-byte key; trips on early service, bad key, timeout; cause register, reset-request pulse, early warning, lock, freeze while halted |
 
@@ -65,6 +66,18 @@ What works, as run on this branch:
   trips without a cause, trips at every cause, records exactly the causes of
   the trip edge, and never changes them afterwards. The same properties are
   concurrent assertions in the bound checker.
+- `overseer_safe_out` (`rtl/safe_out/`, `formal/safe_out/`): `make lint`
+  runs Verilator `-Wall` and slang `-Werror` on it at 8 outputs with and
+  without its checkers, at 3 outputs (safe value 101b) with them and at 1
+  output (safe value 1) without, clean; `make elab` reads it at the same
+  three parameter sets, clean. `sby -f overseer_safe_out.sby` in
+  `formal/safe_out/` proves on the top by k-induction (depth 6, every pin
+  free after an initial reset, safe value 0xA5) that in the safe state, and
+  while `safe_req_n` or the reset forces it, every output equals its safe
+  value, and that the safe state is left only by an unlock with no cause
+  active; its cover task reaches the unlock, a test pulse and each fault.
+  The same properties are concurrent assertions in the bound checkers. The
+  proof was run on six copies with a planted fault each and failed on each.
 - Formal: `sby -f bridge_seq.sby` in `formal/mmio_bridge/` proves (PDR) the
   bridge's busy bound, strobe rules, retry rule and status byte;
   `sby -f cdc_handshake.sby` in `formal/lib/` proves (PDR, two free clocks)
