@@ -389,9 +389,10 @@ second unlock byte in clock c (accepted)            SAFE = 0 from the edge endin
 Checkers and formal
 ===================
 
-``safe_out_ctrl_checker`` and ``safe_out_regs_checker`` (bound from
-``rtl/safe_out/check/safe_out_binds.sv``), and ``reg_port_checker`` on the
-register port, assert, among others:
+``overseer_safe_out_checker`` (the pins and synchronizers),
+``safe_out_ctrl_checker`` and ``safe_out_regs_checker``, bound from
+``safe_out_binds``, and ``reg_port_checker`` on the register port, assert,
+among others:
 
 * in the safe state every output equals its safe value: SAFE = 1 implies
   ``out_q`` = ``command`` = ``SAFE_VALUE`` and ``out_drive`` =
@@ -458,3 +459,5 @@ Known issues
 * A mismatch within S clocks of a change of ``out_q`` is never seen; so is a
   readback that fails only between test pulses shorter than the settle time
   (the pulse is stretched to S + 1 clocks for that reason).
+* The proof runs at ``OUTPUTS`` = 8 and ``SAFE_VALUE`` = 0xA5 only; other
+  parameter sets are covered by lint, elaboration and the bound checkers.

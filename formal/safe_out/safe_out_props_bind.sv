@@ -1,9 +1,9 @@
 // safe_out_props_bind: attaches the formal properties to overseer_safe_out,
 // its output control and its register file.
-bind overseer_safe_out overseer_safe_out_props #(
+bind overseer_safe_out safe_out_top_props #(
     .OUTPUTS   (OUTPUTS),
     .SAFE_VALUE(SAFE_VALUE)
-) u_overseer_safe_out_props (
+) u_safe_out_top_props (
     .clk       (clk),
     .rst_n     (rst_n),
     .rst       (rst),

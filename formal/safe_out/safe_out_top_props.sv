@@ -1,7 +1,7 @@
-// overseer_safe_out_props: at the pins, every output at its safe value in
+// safe_out_top_props: at the pins, every output at its safe value in
 // the safe state, and while the safe request or the reset forces it. The
 // design starts in reset; every pin is free afterwards.
-module overseer_safe_out_props #(
+module safe_out_top_props #(
     parameter int unsigned OUTPUTS = 8,
     parameter logic [OUTPUTS-1:0] SAFE_VALUE = '0
 ) (
