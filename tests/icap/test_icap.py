@@ -44,6 +44,13 @@ async def service_all(env):
     return served
 
 
+@cocotb.test()
+async def package_constants(dut):
+    """The package carries the specification's register numbers, identity and EDGE
+    codes."""
+    assert not im.package_mismatches(), im.package_mismatches()
+
+
 async def check_reset_values(env):
     """Every address reads its reset value (TIME_LO runs from reset: the model's; LEVEL
     follows the pins while the channels are disabled)."""
@@ -462,6 +469,13 @@ async def random_sequences(dut):
     env = await fresh(dut, cocotb.RANDOM_SEED + 10)
     rng = random.Random(cocotb.RANDOM_SEED + 10)
     model = env.model
+
+    async def set_up():
+        for channel in range(env.channels):
+            await env.configure(channel, rng.randrange(1, 4), 1, rng.choice((0, 0, 1, 2)))
+        await env.write(im.REG_MASK, rng.choice((0xFF, 0xFF, rng.randrange(256))))
+
+    await set_up()
     for _step in range(1500):
         choice = rng.random()
         if choice < 0.25:
@@ -478,6 +492,16 @@ async def random_sequences(dut):
                     im.REG_DEBOUNCE <= addr < im.REG_DEBOUNCE + im.CHANNELS_MAX):
                 data &= 0x07 if addr != im.REG_PRESCALE_HI else 0
             await env.write(addr, data)
+        elif choice < 0.58:
+            # An access two clocks after a pin change: the event clock when D = 0.
+            channel = rng.randrange(env.channels)
+            env.set_pin(channel, bit(env.pins, channel) ^ 1)
+            await env.idle(im.SYNC_STAGES)
+            race = rng.randrange(3)
+            if race == 0:
+                await env.read(im.cap_lo_addr(channel))
+            else:
+                await env.write(im.REG_PENDING if race == 1 else im.REG_OVERRUN, 1 << channel)
         elif choice < 0.62:
             channel = rng.randrange(env.channels)
             await env.configure(channel, rng.randrange(4), rng.random() < 0.85,
@@ -486,12 +510,12 @@ async def random_sequences(dut):
             await service_all(env)
         elif choice < 0.73:
             await env.reset_pulse(rng.randrange(1, 5))
-            await env.write(im.REG_MASK, rng.randrange(256))
+            await set_up()
         else:
             await env.idle(rng.randrange(1, 60))
     await env.check_irq()
     dut._log.info(f"random run: {len(model.captures)} captures, {len(model.overruns)} "
-                  f"overruns, {len(env.reads)} reads")
+                  f"overruns, {len(env.reads)} reads, {len(env.expected_irq)} irq changes")
     assert len(model.captures) > 30 and len(model.overruns) > 3, (
         f"random run too quiet: {len(model.captures)} captures, {len(model.overruns)} "
         "overruns")

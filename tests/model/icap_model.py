@@ -8,8 +8,12 @@ state to the next clock. clock_in_reset() is a clock whose ending edge the inter
 reset holds. Register numbers are typed in from the specification."""
 
 from dataclasses import dataclass
+from pathlib import Path
 
+from model.isa_model import load_package_constants
 from model.reg_port import RegisterMap
+
+PACKAGE_PATH = Path(__file__).resolve().parents[2] / "rtl" / "icap" / "icap_pkg.sv"
 
 ADDR_WIDTH = 6
 ICAP_ID = 0x49
@@ -24,6 +28,26 @@ CONFIG_BITS = 0x07
 # Latency from a pin change to irq with D = 0, in clocks (the specification's figure).
 LATENCY_D0 = 3
 SYNC_STAGES = 2
+
+
+# Package names of the values above, for package_mismatches().
+PACKAGE_NAMES = {
+    "IcapAddrWidth": ADDR_WIDTH, "ChannelsMax": CHANNELS_MAX, "IcapId": ICAP_ID,
+    "RegId": REG_ID, "RegChannels": REG_CHANNELS, "RegPrescaleLo": REG_PRESCALE_LO,
+    "RegPrescaleHi": REG_PRESCALE_HI, "RegTimeLo": REG_TIME_LO, "RegTimeHi": REG_TIME_HI,
+    "RegPending": REG_PENDING, "RegMask": REG_MASK, "RegFull": REG_FULL,
+    "RegOverrun": REG_OVERRUN, "RegCapLevel": REG_CAP_LEVEL, "RegLevel": REG_LEVEL,
+    "RegConfigBase": REG_CONFIG, "RegDebounceBase": REG_DEBOUNCE, "RegCapBase": REG_CAP,
+    "EdgeOff": EDGE_OFF, "EdgeRising": EDGE_RISING, "EdgeFalling": EDGE_FALLING,
+    "EdgeBoth": EDGE_BOTH,
+}
+
+
+def package_mismatches(path=PACKAGE_PATH):
+    """(name, specification value, package value) for every constant that differs."""
+    found = load_package_constants(path)
+    return [(name, value, found.get(name)) for name, value in PACKAGE_NAMES.items()
+            if found.get(name) != value]
 
 
 def config_addr(channel):
