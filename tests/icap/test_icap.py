@@ -190,6 +190,49 @@ async def play(env, segments):
 
 
 @cocotb.test()
+async def timebase_and_config_writes(dut):
+    """TIME read in every clock: a tick every P + 1 clocks; a PRESCALE write keeps the
+    running period and the new one starts at the reload. A DEBOUNCE write takes effect
+    at once: a run already at K + 1 >= D (new D) is accepted at its next tick clock."""
+    env = await fresh(dut, cocotb.RANDOM_SEED + 11)
+    model = env.model
+    await env.set_prescale(5)
+    await env.idle(8)
+    await env.wait_tick(1)
+    ticks = []
+    for index in range(40):
+        if index == 9:  # four clocks into the second period of six
+            written = env.clock_index
+            await env.write(im.REG_PRESCALE_LO, 1)
+            continue
+        before = model.time
+        await env.read(im.REG_TIME_LO)
+        if model.time != before:
+            ticks.append(env.clock_index - 1)
+    periods = [later - earlier for earlier, later in zip(ticks, ticks[1:])]
+    # The period running at the write (from ticks[0] to ticks[1]) keeps its 6 clocks.
+    assert ticks[0] < written < ticks[1], f"test set-up: ticks {ticks}, write {written}"
+    assert periods[0] == 6 and set(periods[1:]) == {2}, f"tick spacing {periods}"
+    # DEBOUNCE lowered in the middle of a run.
+    channel = env.channels - 1
+    await env.set_prescale(3)
+    await env.configure(channel, im.EDGE_BOTH, 1, 6)
+    await env.idle(8)
+    accepts = len(model.accepts)
+    env.set_pin(channel, 1)
+    await env.idle(im.SYNC_STAGES + 4 * 3 + 1)
+    assert len(model.accepts) == accepts, "test set-up: accepted before the write"
+    await env.write(im.debounce_addr(channel), 2)
+    written = env.clock_index
+    await env.idle(8)
+    assert len(model.accepts) == accepts + 1
+    accepted = model.accepts[accepts][1]
+    assert written <= accepted < written + 4, f"written {written}, accepted {accepted}"
+    assert await env.read(im.REG_LEVEL) >> channel & 1
+    await finish(env)
+
+
+@cocotb.test()
 async def bouncing_inputs(dut):
     """Random bursts on every channel at once, each bounce shorter than the debounce
     time, then a stable level: exactly one accepted change per burst that ends at the
