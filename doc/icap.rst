@@ -212,8 +212,10 @@ the capture is released (FULL cleared by the CAP_LO read), so any event
 after the release gives a new PENDING and a new rising edge. The recommended
 order in an interrupt routine, for each channel n with PENDING[n] = 1:
 write 1 << n to PENDING; read CAP_LEVEL, then CAP_LO_n, then CAP_HI_n; read
-OVERRUN and clear it by writing back what was read. CAP_LEVEL is read before
-CAP_LO_n because the held capture cannot change while FULL[n] = 1.
+OVERRUN and, if bit n is set, clear it by writing 1 << n (only bit n, so
+that another channel's overrun set meanwhile is kept for its own record).
+CAP_LEVEL is read before CAP_LO_n because the held capture cannot change
+while FULL[n] = 1.
 
 Latency
 -------
@@ -321,11 +323,10 @@ Known issues
 * D = 1 accepts a change that lasts a single clock when that clock is a tick
   clock; rejecting glitches of a whole tick period needs D >= 2 (in general a
   glitch of more than (D - 1) x (P + 1) clocks may be accepted).
-* The recommended routine's OVERRUN step ("clear it by writing back what was
-  read") clears every channel's flag that it read: an overrun of another
-  channel, set while this one is served, is then lost to that channel's
-  record. A routine that serves several channels writes back only bit n
-  (the system bench does).
+* OVERRUN is one register for all channels: a routine that clears it by
+  writing back the whole value it read loses another channel's overrun set
+  meanwhile. The recommended routine above writes only bit n (the system
+  bench does the same).
 * The proof covers ``CHANNELS`` = 4 only; 1 and 8 are checked by lint,
   elaboration and the unit benches (``icap_c1``, ``icap_c8``).
 * The benches change the pins only at falling clock edges, so the
