@@ -1,0 +1,225 @@
+"""Bench environment for overseer_safe_out on its flat top: the clock, a register-port
+master, a load model that drives the readback pins from the outputs, and the clock-level
+model of tests/model.
+
+Every input is driven at a falling edge of clk. In each clock the bench checks, in the
+read-only phase after driving, out_drive, safe_state and reg_rdata (the addressed
+register in a read strobe, 0 otherwise) against the model. The model is stepped over a
+rising edge once that edge has happened (at the next falling edge), with the pins as they
+stood at it, so that between steps the model holds the state of the clock last checked
+and a test may stop the clock and change pins in it."""
+
+import random
+from dataclasses import replace
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+from model import safe_out_model as sm
+from model.reg_port import PortSample, check_clock
+
+CLK_PERIOD = 27128  # ps, about 36.864 MHz
+RESET_CLOCKS = 3
+# The benches' parameter sets, by OUTPUTS: the default set has no overrides.
+SAFE_VALUES = {8: 0x00, 3: 0b101}
+
+
+class Load:
+    """The loads at the outputs as the readback pins see them: a delay of `delay` clocks
+    (0: the pin follows out_drive before the next edge), readback bits stuck on or off,
+    and shorts: follows[i] = j makes readback bit i follow output j."""
+
+    def __init__(self, delay=0, stuck_on=0, stuck_off=0, follows=None):
+        self.delay = delay
+        self.stuck_on = stuck_on
+        self.stuck_off = stuck_off
+        self.follows = dict(follows or {})
+
+    def readback(self, history):
+        drive = history[-1 - self.delay] if len(history) > self.delay else history[0]
+        value = drive
+        for bit, source in self.follows.items():
+            value = value & ~(1 << bit) | (drive >> source & 1) << bit
+        return (value | self.stuck_on) & ~self.stuck_off
+
+
+class SafeOutEnv:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.outputs = len(dut.out_drive)
+        assert self.outputs in SAFE_VALUES, f"no bench parameter set with {self.outputs} outputs"
+        self.safe_value = SAFE_VALUES[self.outputs]
+        self.mask = (1 << self.outputs) - 1
+        self.model = sm.SafeOutModel(self.outputs, self.safe_value)
+        self.pins = sm.Pins(rst_n=0, readback=self.safe_value)
+        self.load = Load()
+        self.history = []  # out_drive of every clock, as the model expects it
+        self.clock = None
+        self.clocks = 0  # clocks stepped
+        self.pending = None  # the pins of the last clock, for the edge that ends it
+        self.record = None  # a list: (clock, out_drive) of every clock, when set
+        self.checking = False  # off until the first edge in reset
+
+    # -- bring-up ---------------------------------------------------------------------------
+    async def start(self):
+        """Reset from time 0, the clock started, the reset released; returns in the first
+        clock after the release edge."""
+        await Timer(2, unit="ps")  # out of a read-only phase left by a previous test
+        self.drive(self.pins)
+        await Timer(1, unit="ns")
+        self.start_clock()
+        await self.run(1)
+        self.checking = True
+        await self.run(RESET_CLOCKS)
+        self.pins.rst_n = 1
+        await self.run(3)  # the release edge is the 2nd after rst_n rises
+        assert not self.model.rst(self.pins), "model still in reset"
+
+    def start_clock(self):
+        self.clock = Clock(self.dut.clk, CLK_PERIOD, unit="ps", impl="gpi")
+        self.clock.start(start_high=False)
+
+    def stop(self):
+        if self.clock is not None:
+            self.clock.stop()
+
+    # -- one clock --------------------------------------------------------------------------
+    def drive(self, pins):
+        dut = self.dut
+        dut.rst_n.value = pins.rst_n
+        dut.readback.value = pins.readback & self.mask
+        dut.wdt_trip.value = pins.wdt_trip
+        dut.lockstep_error.value = pins.lockstep_error
+        dut.safe_req_n.value = pins.safe_req_n
+        dut.reg_addr.value = pins.addr
+        dut.reg_wdata.value = pins.wdata
+        dut.reg_write.value = pins.write
+        dut.reg_read.value = pins.read
+
+    def check_outputs(self, pins, where):
+        model = self.model
+        drive = int(self.dut.out_drive.value)
+        expected = model.out_drive(pins)
+        assert drive == expected, (
+            f"{where}: out_drive {drive:#04x}, model {expected:#04x} (out_q {model.out_q:#04x},"
+            f" safe_req_n {pins.safe_req_n}, rst {model.rst(pins)})")
+
+    async def step(self, addr=None, wdata=None, write=0, read=0):
+        """One clock: drives the pins at its falling edge, checks the outputs and the read
+        data, steps the model over the edge that ends it. Returns the read data."""
+        await FallingEdge(self.dut.clk)
+        self.apply_edge()
+        pins = replace(self.pins, write=write, read=read,
+                       addr=self.rng.randrange(32) if addr is None else addr,
+                       wdata=self.rng.randrange(256) if wdata is None else wdata)
+        self.history.append(self.model.out_drive(pins))
+        del self.history[:-8]
+        pins.readback = self.load.readback(self.history)
+        self.drive(pins)
+        await ReadOnly()
+        rdata = int(self.dut.reg_rdata.value)
+        if self.checking:
+            where = f"clock {self.clocks}"
+            self.check_outputs(pins, where)
+            safe = int(self.dut.safe_state.value)
+            assert safe == self.model.safe, f"{where}: safe_state {safe}, model {self.model.safe}"
+            check_clock(PortSample(pins.addr, pins.wdata, write, read, rdata), where)
+            if read:
+                expected = self.model.read(pins.addr)
+                assert rdata == expected, (
+                    f"{where}: read of {pins.addr:#04x} gave {rdata:#04x}, model {expected:#04x}")
+        if self.record is not None:
+            self.record.append((self.clocks, int(self.dut.out_drive.value)))
+        self.pending = pins
+        self.clocks += 1
+        return rdata
+
+    def apply_edge(self):
+        """Steps the model over the edge that ended the last clock."""
+        if self.pending is not None:
+            self.model.edge(self.pending)
+            self.pending = None
+
+    async def run(self, clocks):
+        for _ in range(clocks):
+            await self.step()
+
+    async def write(self, address, data):
+        await self.step(address, data, write=1)
+
+    async def read(self, address):
+        return await self.step(address, read=1)
+
+    # -- pins -----------------------------------------------------------------------------------
+    def set_pin(self, name, value):
+        """A pin level from the next clock on."""
+        setattr(self.pins, name, value)
+
+    def set_pin_now(self, name, value):
+        """A pin changed at once, in the current clock (with the clock stopped): also for
+        the edge that ends it. rst_n low clears the reset synchronizer at once."""
+        setattr(self.pins, name, value)
+        if self.pending is not None:
+            setattr(self.pending, name, value)
+        getattr(self.dut, name).value = value
+        if name == "rst_n" and not value:
+            self.model.reset_stage1 = self.model.reset_stage2 = 0
+
+    # -- sequences ------------------------------------------------------------------------------
+    async def configure(self, settle=None, width=None, period=None, tp_enable=None):
+        """Configuration writes (taken only in the safe state)."""
+        for value, low in ((settle, sm.REG_SETTLE_LO), (width, sm.REG_WIDTH_LO),
+                           (period, sm.REG_PERIOD_LO)):
+            if value is not None:
+                await self.write(low, value & 0xFF)
+                await self.write(low + 1, value >> 8)
+        if tp_enable is not None:
+            await self.write(sm.REG_TP_ENABLE, tp_enable)
+
+    async def unlock(self, expect=True):
+        """The two key bytes; waits for SETTLED first. Checks the result."""
+        await self.wait_settled()
+        await self.write(sm.REG_KEY, sm.UnlockFirst)
+        await self.write(sm.REG_KEY, sm.UnlockSecond)
+        if expect is not None:
+            status = await self.read(sm.REG_STATUS)
+            assert bool(status & sm.STATUS_SAFE) != expect, f"STATUS {status:#04x} after unlock"
+
+    async def wait_settled(self, limit=70000):
+        for _ in range(limit):
+            if self.model.settled():
+                return
+            await self.step()
+        raise AssertionError("the settle timer did not run out")
+
+    async def wait_for(self, condition, limit, what):
+        """Steps until condition() holds in the model before a clock; returns the clocks."""
+        for count in range(limit):
+            if condition():
+                return count
+            await self.step()
+        raise AssertionError(f"no {what} within {limit} clocks")
+
+    async def enter_safe(self):
+        """A watchdog-trip pulse of four clocks: the safe state, the pin idle again and its
+        cause no longer active."""
+        self.set_pin("wdt_trip", 1)
+        await self.run(4)
+        self.set_pin("wdt_trip", 0)
+        await self.run(3)
+        assert self.model.safe, "no safe state after a watchdog trip"
+
+    async def command(self, value):
+        await self.write(sm.REG_COMMAND, value)
+
+    async def read_all(self):
+        """Every address once (each read checked against the model); returns the values."""
+        return {address: await self.read(address) for address in range(32)}
+
+    async def reset(self, clocks=2):
+        """rst_n low for `clocks` clocks in operation, then the release."""
+        self.pins.rst_n = 0
+        await self.run(clocks)
+        self.pins.rst_n = 1
+        await self.run(3)
