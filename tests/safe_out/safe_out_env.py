@@ -24,6 +24,21 @@ RESET_CLOCKS = 3
 SAFE_VALUES = {8: 0x00, 3: 0b101}
 
 
+def check_clock_values(model, pins, rdata, drive, safe, where):
+    """One clock's outputs against the model in that clock: out_drive, safe_state, the
+    port rules and the read data."""
+    expected = model.out_drive(pins)
+    assert drive == expected, (
+        f"{where}: out_drive {drive:#04x}, model {expected:#04x} (out_q {model.out_q:#04x},"
+        f" safe_req_n {pins.safe_req_n}, rst {model.rst(pins)})")
+    assert safe == model.safe, f"{where}: safe_state {safe}, model {model.safe}"
+    check_clock(PortSample(pins.addr, pins.wdata, pins.write, pins.read, rdata), where)
+    if pins.read:
+        value = model.read(pins.addr)
+        assert rdata == value, (
+            f"{where}: read of {pins.addr:#04x} gave {rdata:#04x}, model {value:#04x}")
+
+
 class Load:
     """The loads at the outputs as the readback pins see them: a delay of `delay` clocks
     (0: the pin follows out_drive before the next edge), readback bits stuck on or off,
@@ -97,14 +112,6 @@ class SafeOutEnv:
         dut.reg_write.value = pins.write
         dut.reg_read.value = pins.read
 
-    def check_outputs(self, pins, where):
-        model = self.model
-        drive = int(self.dut.out_drive.value)
-        expected = model.out_drive(pins)
-        assert drive == expected, (
-            f"{where}: out_drive {drive:#04x}, model {expected:#04x} (out_q {model.out_q:#04x},"
-            f" safe_req_n {pins.safe_req_n}, rst {model.rst(pins)})")
-
     async def step(self, addr=None, wdata=None, write=0, read=0):
         """One clock: drives the pins at its falling edge, checks the outputs and the read
         data, steps the model over the edge that ends it. Returns the read data."""
@@ -120,15 +127,8 @@ class SafeOutEnv:
         await ReadOnly()
         rdata = int(self.dut.reg_rdata.value)
         if self.checking:
-            where = f"clock {self.clocks}"
-            self.check_outputs(pins, where)
-            safe = int(self.dut.safe_state.value)
-            assert safe == self.model.safe, f"{where}: safe_state {safe}, model {self.model.safe}"
-            check_clock(PortSample(pins.addr, pins.wdata, write, read, rdata), where)
-            if read:
-                expected = self.model.read(pins.addr)
-                assert rdata == expected, (
-                    f"{where}: read of {pins.addr:#04x} gave {rdata:#04x}, model {expected:#04x}")
+            check_clock_values(self.model, pins, rdata, int(self.dut.out_drive.value),
+                               int(self.dut.safe_state.value), f"clock {self.clocks}")
         if self.record is not None:
             self.record.append((self.clocks, int(self.dut.out_drive.value)))
         self.pending = pins
