@@ -461,3 +461,16 @@ Known issues
   (the pulse is stretched to S + 1 clocks for that reason).
 * The proof runs at ``OUTPUTS`` = 8 and ``SAFE_VALUE`` = 0xA5 only; other
   parameter sets are covered by lint, elaboration and the bound checkers.
+* The chapter gives the reset value of the readback synchronizer only; the
+  model and the tests take the others at the inactive level (``wdt_trip`` and
+  ``lockstep_error`` 0, ``safe_req_n`` 1), as the reset CAUSE of 0x20 requires.
+* The unit benches drive every asynchronous pin at a falling edge of ``clk``:
+  the late (4th-edge) entry after a metastable first stage is not simulated.
+  The gate path's freedom from glitches is checked only as one change of
+  ``out_drive`` per pin change in zero-delay simulation; the layout's
+  constraints above are what keep it so in silicon.
+* The unit benches run at 8 outputs with safe value 0 and at 3 outputs with
+  safe value 101b; 8 outputs with a mixed safe value is covered only by the
+  proof and lint.
+* In the system bench the readback pins are an ideal load driven by the bench,
+  and ``lockstep_error`` and ``safe_req_n`` are held idle.

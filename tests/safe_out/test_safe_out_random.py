@@ -129,20 +129,6 @@ async def random_run(dut, seed):
 
 
 @cocotb.test()
-async def random_sequences_a(dut):
-    await random_run(dut, SEEDS[0])
-
-
-@cocotb.test()
-async def random_sequences_b(dut):
-    await random_run(dut, SEEDS[1])
-
-
-@cocotb.test()
-async def random_sequences_c(dut):
-    await random_run(dut, SEEDS[2])
-
-
-@cocotb.test()
-async def random_sequences_d(dut):
-    await random_run(dut, SEEDS[3])
+@cocotb.parametrize(seed=SEEDS)
+async def random_sequences(dut, seed):
+    await random_run(dut, seed)

@@ -13,24 +13,14 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from model import safe_out_model as sm
 from model import wdt_model as wm
-from model.assembler import assemble_with_symbols
 from safe_out.safe_out_env import Load, check_clock_values
-from system.test_system_wdt import PROGRAM_WORDS, RDATA, UNUSED_WORD, WDT_PERIOD, SystemEnv
+from system.test_system_wdt import RDATA, WDT_PERIOD, SystemEnv, program_image
 from wdt.wdt_env import CLK_PERIOD, now_ps
 
 CASE = Path(__file__).resolve().parents[1] / "cases" / "safe_out_wdt.asm"
 PRESCALE, CLOSED, OPEN = 7, 8, 40
 SETTLE, WIDTH, PERIOD, TPEN = 8, 12, 40, 0xF0
 OUTPUTS = 8
-
-
-def program_image(**symbols):
-    source = "".join(f"{name} EQU {value:#x}\n" for name, value in symbols.items())
-    words, _symbols, used = assemble_with_symbols(source + CASE.read_text())
-    image = [UNUSED_WORD] * PROGRAM_WORDS
-    for address in used:
-        image[address] = words[address]
-    return image
 
 
 class SafeSystemEnv(SystemEnv):
@@ -95,7 +85,7 @@ class SafeSystemEnv(SystemEnv):
 
 
 async def run_program(dut, services, windows, seed):
-    image = program_image(PRESCALE=PRESCALE, CLOSED=CLOSED, OPEN=OPEN, DELAY=100,
+    image = program_image(CASE, PRESCALE=PRESCALE, CLOSED=CLOSED, OPEN=OPEN, DELAY=100,
                           SERVICES=services, SETTLE=SETTLE, WIDTH=WIDTH, PERIOD=PERIOD,
                           TPEN=TPEN)
     env = SafeSystemEnv(dut, image, seed)

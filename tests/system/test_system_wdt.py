@@ -61,9 +61,9 @@ class SystemEnv(WdtEnv):
             await RisingEdge(dut.clk)
 
 
-def program_image(**symbols):
+def program_image(case=CASE, **symbols):
     source = "".join(f"{name} EQU {value:#x}\n" for name, value in symbols.items())
-    words, _symbols, used = assemble_with_symbols(source + CASE.read_text())
+    words, _symbols, used = assemble_with_symbols(source + case.read_text())
     image = [UNUSED_WORD] * PROGRAM_WORDS
     for address in used:
         image[address] = words[address]

@@ -100,7 +100,22 @@ Tests of the companion blocks, with models written from their chapters
 - `system_wdt` (`tests/system/`): the sequencer, the bridge and the watchdog
   running `tests/cases/wdt_service.asm`: a serviced loop does not trip, a
   stalled program trips LATE and an early service trips EARLY, as the model
-  says.
+  says;
+- `safe_out_o8`, `safe_out_o3`, `safe_out_random_o8` and `safe_out_random_o3`
+  (`tests/safe_out/`, model `tests/model/safe_out_model.py`): `overseer_safe_out`
+  at its defaults (8 outputs, safe value 0) and at 3 outputs with safe value
+  101b, compared with its clock-level model in every clock (`out_drive`,
+  `safe_state`, every read): the register port, readback stuck on and off, a
+  short between two outputs, the settle thresholds, test-pulse timing and
+  stagger against the chapter's formulas, test-pulse faults, every cause alone
+  and together, the asynchronous path and the reset with the clock stopped, the
+  unlock rules, reset in operation, and random sequences on four fixed seeds;
+- `system_safe_out` (`tests/system/`, harness `tb_system_safe.sv`): the
+  sequencer, the bridge, the watchdog and the driver running
+  `tests/cases/safe_out_wdt.asm`: the program configures and unlocks the driver
+  and writes its COMMAND through the bridge; a serviced loop keeps it
+  unlocked, a stalled program trips the watchdog, whose trip forces the safe
+  state.
 
 Not yet: coverage, mutation and layout runs of the companion blocks. Their
 known issues are listed at the end of each block's chapter.
