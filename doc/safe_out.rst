@@ -469,8 +469,8 @@ Known issues
   The gate path's freedom from glitches is checked only as one change of
   ``out_drive`` per pin change in zero-delay simulation; the layout's
   constraints above are what keep it so in silicon.
-* The unit benches run at 8 outputs with safe value 0 and at 3 outputs with
-  safe value 101b; 8 outputs with a mixed safe value is covered only by the
-  proof and lint.
+* The unit benches run at 8 outputs with safe value 0, at 3 outputs with safe
+  value 101b and (directed tests only) at 8 outputs with safe value 0xA5; the
+  random sequences run at the first two.
 * In the system bench the readback pins are an ideal load driven by the bench,
   and ``lockstep_error`` and ``safe_req_n`` are held idle.

@@ -20,8 +20,9 @@ from model.reg_port import PortSample, check_clock
 
 CLK_PERIOD = 27128  # ps, about 36.864 MHz
 RESET_CLOCKS = 3
-# The benches' parameter sets, by OUTPUTS: the default set has no overrides.
-SAFE_VALUES = {8: 0x00, 3: 0b101}
+# The benches' parameter sets (OUTPUTS, SAFE_VALUE); the first is the default, given
+# without overrides.
+PARAMETER_SETS = ((8, 0x00), (3, 0b101), (8, 0xA5))
 
 
 def check_clock_values(model, pins, rdata, drive, safe, where):
@@ -63,8 +64,10 @@ class SafeOutEnv:
         self.dut = dut
         self.rng = random.Random(seed)
         self.outputs = len(dut.out_drive)
-        assert self.outputs in SAFE_VALUES, f"no bench parameter set with {self.outputs} outputs"
-        self.safe_value = SAFE_VALUES[self.outputs]
+        self.safe_value = int(dut.SAFE_VALUE.value)
+        parameters = (int(dut.OUTPUTS.value), self.safe_value)
+        assert parameters[0] == self.outputs, f"OUTPUTS {parameters[0]}, {self.outputs} pins"
+        assert parameters in PARAMETER_SETS, f"no bench parameter set {parameters}"
         self.mask = (1 << self.outputs) - 1
         self.model = sm.SafeOutModel(self.outputs, self.safe_value)
         self.pins = sm.Pins(rst_n=0, readback=self.safe_value)

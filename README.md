@@ -101,10 +101,10 @@ Tests of the companion blocks, with models written from their chapters
   running `tests/cases/wdt_service.asm`: a serviced loop does not trip, a
   stalled program trips LATE and an early service trips EARLY, as the model
   says;
-- `safe_out_o8`, `safe_out_o3`, `safe_out_random_o8` and `safe_out_random_o3`
-  (`tests/safe_out/`, model `tests/model/safe_out_model.py`): `overseer_safe_out`
-  at its defaults (8 outputs, safe value 0) and at 3 outputs with safe value
-  101b, compared with its clock-level model in every clock (`out_drive`,
+- `safe_out_o8`, `safe_out_o3`, `safe_out_o8_a5`, `safe_out_random_o8` and
+  `safe_out_random_o3` (`tests/safe_out/`, model `tests/model/safe_out_model.py`):
+  `overseer_safe_out` at its defaults (8 outputs, safe value 0), at 3 outputs
+  with safe value 101b and (directed tests) at 8 outputs with 0xA5, compared with its clock-level model in every clock (`out_drive`,
   `safe_state`, every read): the register port, readback stuck on and off, a
   short between two outputs, the settle thresholds, test-pulse timing and
   stagger against the chapter's formulas, test-pulse faults, every cause alone
