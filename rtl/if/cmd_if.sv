@@ -1,7 +1,9 @@
 // cmd_if: one received frame from frame_rx to cmd_exec, after the CRC check.
 // error = StatusAck for a well-formed frame, otherwise the frame-level NAK
 // code (bad CRC, framing error, break, unknown command, bad length, timeout).
-// payload holds after the hand-over until the next frame's payload arrives.
+// cmd_exec owns the payload buffer while payload_hold is 1: frame_rx writes
+// nothing into it then (a frame whose payload byte arrives meanwhile is
+// answered NakBusy).
 interface cmd_if;
   import overseer_pkg::*;
 
@@ -13,6 +15,7 @@ interface cmd_if;
   logic [LengthWidth-1:0]      length;
   logic [ MaxPayload-1:0][7:0] payload;  // payload[0] is the first byte after LEN
   logic [           15:0]      crc;  // the frame's CRC, for retransmission detection
+  logic                        payload_hold;  // cmd_exec still reads the payload
 
   modport source(
       output valid,
@@ -22,7 +25,8 @@ interface cmd_if;
       output length,
       output payload,
       output crc,
-      input ready
+      input ready,
+      input payload_hold
   );
   modport sink(
       input valid,
@@ -32,6 +36,7 @@ interface cmd_if;
       input length,
       input payload,
       input crc,
-      output ready
+      output ready,
+      output payload_hold
   );
 endinterface

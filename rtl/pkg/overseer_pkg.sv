@@ -134,8 +134,30 @@ package overseer_pkg;
     FAULT_STACK_OVERFLOW   = 3'd2,
     FAULT_STACK_UNDERFLOW  = 3'd3,
     FAULT_RETFIE_OUTSIDE   = 3'd4,
-    FAULT_RAM_RANGE        = 3'd5
+    FAULT_RAM_RANGE        = 3'd5,
+    FAULT_RAM_PARITY       = 3'd6
   } fault_e;
+
+  // ---------------------------------------------------------------------------
+  // Why the core last stopped (halt-cause register, STATUS response byte 6)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned HaltCauseWidth = 3;
+  typedef enum logic [HaltCauseWidth-1:0] {
+    HALT_CAUSE_NONE   = 3'd0,  // not stopped since the block reset (strap 0)
+    HALT_CAUSE_BOOT   = 3'd1,  // boot strap 1 at the block reset
+    HALT_CAUSE_HALT   = 3'd2,  // HALT request
+    HALT_CAUSE_STEP   = 3'd3,  // STEP complete
+    HALT_CAUSE_BREAK0 = 3'd4,  // hardware breakpoint 0
+    HALT_CAUSE_BREAK1 = 3'd5,  // hardware breakpoint 1
+    HALT_CAUSE_FAULT  = 3'd6,  // a fault latched
+    HALT_CAUSE_RESET  = 3'd7   // RESET_CORE
+  } halt_cause_e;
+
+  // ---------------------------------------------------------------------------
+  // Data RAM: one even-parity bit stored beside each byte
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RamWordWidth = DataWidth + 1;  // {parity, byte}
+  localparam int unsigned BreakpointCount = 2;
 
   // ---------------------------------------------------------------------------
   // UART and timing of the host port
@@ -204,6 +226,7 @@ package overseer_pkg;
   localparam logic [7:0] NakTimeout = 8'h09;
   localparam logic [7:0] NakBusy = 8'h0A;
   localparam logic [7:0] NakMmioLost = 8'h0B;
+  localparam logic [7:0] NakRamParity = 8'h0C;
 
   // INFO response: identity, version, RAM_BANKS, state
   localparam logic [7:0] InfoId0 = 8'h4F;  // 'O'
@@ -211,7 +234,7 @@ package overseer_pkg;
   localparam logic [7:0] VersionMajor = 8'h01;
   localparam logic [7:0] VersionMinor = 8'h00;
   localparam int unsigned LenInfoResponse = 6;
-  localparam int unsigned LenStatusResponse = 6;  // state, fault code, fault PC, PC
+  localparam int unsigned LenStatusResponse = 7;  // state, fault code, fault PC, PC, halt cause
   localparam int unsigned LenPcResponse = 2;  // HALT and STEP: PC hi, lo
 
   // State byte of INFO and STATUS
@@ -226,23 +249,32 @@ package overseer_pkg;
   // 0x0000 .. RAM_BANKS*128-1: data RAM, physical address {bank, row}
   localparam logic [15:0] DbgRamBase = 16'h0000;
   localparam logic [15:0] DbgRegBase = 16'h1000;
-  localparam int unsigned DbgRegIndexWidth = 5;
+  localparam int unsigned DbgRegIndexWidth = 6;
   // Core registers at DbgRegBase + index
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegW = 5'h00;
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegStatus = 5'h01;
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegBank = 5'h02;
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegFsr = 5'h03;
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntcon = 5'h04;
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegPcl = 5'h05;  // PC of the next instruction, low
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegPch = 5'h06;  // high, 0..7
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegSp = 5'h07;  // stack entries in use, 0..8
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntRegL = 5'h08;
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntRegH = 5'h09;
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntEn = 5'h0A;
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegFaultCode = 5'h0B;  // read only
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegFaultPcL = 5'h0C;  // read only
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegFaultPcH = 5'h0D;  // read only
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegStackFirst = 5'h10;  // entry i: 0x10+2i low, 0x11+2i high
-  localparam logic [DbgRegIndexWidth-1:0] DbgRegStackLast = 5'h1F;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegW = 6'h00;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegStatus = 6'h01;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegBank = 6'h02;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegFsr = 6'h03;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntcon = 6'h04;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegPcl = 6'h05;  // PC of the next instruction, low
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegPch = 6'h06;  // high, 0..7
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegSp = 6'h07;  // stack entries in use, 0..8
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntRegL = 6'h08;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntRegH = 6'h09;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegIntEn = 6'h0A;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegFaultCode = 6'h0B;  // read only
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegFaultPcL = 6'h0C;  // read only
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegFaultPcH = 6'h0D;  // read only
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegHaltCause = 6'h0E;  // read only
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegParityInject = 6'h0F;  // 0, 1: one-shot arm
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegStackFirst = 6'h10;  // entry i: 0x10+2i low, 0x11+2i high
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegStackLast = 6'h1F;
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegBp0L = 6'h20;  // breakpoint 0 address[7:0]
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegBp0H = 6'h21;  // breakpoint 0 address[10:8]
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegBp1L = 6'h22;  // breakpoint 1 address[7:0]
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegBp1H = 6'h23;  // breakpoint 1 address[10:8]
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegBpEnable = 6'h24;  // bit i enables breakpoint i
+  localparam logic [DbgRegIndexWidth-1:0] DbgRegLast = DbgRegBpEnable;
+  localparam int unsigned DbgRegCount = 37;  // indices 0x00 .. DbgRegLast
 
 endpackage
