@@ -48,7 +48,6 @@ module cmd_exec
     S_STEP_PULSE,      // step_req high in this clock
     S_STEP_WAIT,       // wait for the step's boundary
     S_REG_READ_RAM,    // RAM bytes as they are granted
-    S_REG_READ_REG,    // one core register a clock
     S_REG_WRITE_RAM,   // RAM write held until granted
     S_PROG_WRITE,      // write strobe high, one word a clock
     S_PROG_READ_ADDR,  // address with read enable, as a fetch's Q1
@@ -63,6 +62,7 @@ module cmd_exec
   typedef enum logic [2:0] {
     BUF_HOLD,
     BUF_LOAD,  // bytes 0..5 at once
+    BUF_VIEW,  // core registers from reg_view, all in one clock
     BUF_BYTE,  // one byte at an index
     BUF_WORD,  // one program word at a word index, high byte first
     BUF_SHIFT  // every byte moves down one as frame_tx takes byte 0
@@ -249,6 +249,14 @@ module cmd_exec
   assign arg_last = arg_end - AddrSumWidth'(1);
   assign arg_reg_index = arg_addr[DbgRegIndexWidth-1:0];
   assign arg_is_reg_window = (arg_first >= RegFirst) && (arg_first <= RegLast);
+
+  // Core registers of a REG_READ: reg_view moved down to the first index in
+  // one clock; bytes past the count are not sent.
+  logic [DbgRegCount-1:0][DataWidth-1:0] view_shifted;
+  logic [MaxResponsePayload-1:0][7:0] view_window;
+
+  assign view_shifted = dbg.reg_view >> {arg_reg_index, 3'b000};
+  assign view_window = view_shifted[MaxResponsePayload-1:0];
 
   // REG_READ: the whole range in RAM, or in one of the two register groups
   // (0x00..0x0D and 0x10..0x1F; 0x0E and 0x0F do not exist).
@@ -535,8 +543,12 @@ module cmd_exec
                   ram_addr_d = arg_addr[RamAddrWidth-1:0];
                   state_d = S_REG_READ_RAM;
                 end else begin
-                  reg_index_d = arg_reg_index;
-                  state_d = S_REG_READ_REG;
+                  // Every byte from one clock of reg_view: one state between
+                  // two instructions, so related registers never tear.
+                  buf_op = BUF_VIEW;
+                  respond = 1'b1;
+                  respond_length = LengthWidth'(req_arg2_q);
+                  respond_record = 1'b1;
                 end
               end
             end
@@ -662,19 +674,6 @@ module cmd_exec
             respond_length = LengthWidth'(req_arg2_q);
             respond_record = 1'b1;
           end
-        end
-      end
-
-      S_REG_READ_REG: begin
-        buf_op = BUF_BYTE;
-        buf_byte = dbg.reg_rdata;
-        fill_index_d = fill_index_q + 1'b1;
-        xfer_left_d = xfer_left_q - 1'b1;
-        reg_index_d = reg_index_q + 1'b1;
-        if (xfer_left_q == LengthWidth'(1)) begin
-          respond = 1'b1;
-          respond_length = LengthWidth'(req_arg2_q);
-          respond_record = 1'b1;
         end
       end
 
@@ -895,6 +894,7 @@ module cmd_exec
   always_ff @(posedge clk) begin
     unique case (buf_op)
       BUF_LOAD:  rsp_buf_q[LenInfoResponse-1:0] <= buf_load_bytes;
+      BUF_VIEW:  rsp_buf_q <= view_window;
       BUF_BYTE:  rsp_buf_q[buf_byte_index] <= buf_byte;
       BUF_WORD: begin
         rsp_buf_q[{buf_word_index, 1'b0}] <= 8'(prog.read_data[InsnWidth-1:8]);
