@@ -25,15 +25,16 @@ module cmd_exec
   localparam int unsigned WordIndexWidth = $clog2(ProgMaxWords);
   localparam int unsigned AddrSumWidth = 17;  // a 16-bit address plus a count, no wrap
   localparam logic [AddrSumWidth-1:0] RegFirst = AddrSumWidth'(DbgRegBase);
-  localparam logic [AddrSumWidth-1:0] RegLast = RegFirst + AddrSumWidth'(DbgRegStackLast);
-  localparam logic [AddrSumWidth-1:0] RegLowLast = RegFirst + AddrSumWidth'(DbgRegFaultPcH);
-  localparam logic [AddrSumWidth-1:0] RegHighFirst = RegFirst + AddrSumWidth'(DbgRegStackFirst);
+  localparam logic [AddrSumWidth-1:0] RegLast = RegFirst + AddrSumWidth'(DbgRegLast);
   // Register value limits of REG_WRITE: BANK is 5 bits, PC and IntReg 11 bits,
-  // SP counts 0..StackDepth entries, INT_EN is one bit.
+  // SP counts 0..StackDepth entries, INT_EN and the parity arm are one bit,
+  // the breakpoint enables one bit per breakpoint.
   localparam logic [7:0] BankMax = 8'h1F;
   localparam logic [7:0] PcHighMax = 8'((1 << (PcWidth - 8)) - 1);
   localparam logic [7:0] SpMax = 8'(StackDepth);
   localparam logic [7:0] IntEnMax = 8'h01;
+  localparam logic [7:0] ParityArmMax = 8'h01;
+  localparam logic [7:0] BpEnableMax = 8'((1 << BreakpointCount) - 1);
   localparam logic [7:0] MmioFirstByte = 8'(SfrMmioFirst);
   localparam logic [7:0] MmioLastByte = 8'(SfrMmioLast);
 
@@ -258,32 +259,34 @@ module cmd_exec
   assign view_shifted = dbg.reg_view >> {arg_reg_index, 3'b000};
   assign view_window = view_shifted[MaxResponsePayload-1:0];
 
-  // REG_READ: the whole range in RAM, or in one of the two register groups
-  // (0x00..0x0D and 0x10..0x1F; 0x0E and 0x0F do not exist).
+  // REG_READ: the whole range in RAM, or in the core registers
+  // 0x1000 .. 0x1000 + DbgRegLast.
   assign reg_read_is_ram = arg_end <= AddrSumWidth'(RamDepth);
   assign reg_read_ok = (req_arg2_q >= 8'd1) && (req_arg2_q <= 8'(RegReadMaxCount)) &&
-      (reg_read_is_ram || ((arg_first >= RegFirst) && (arg_last <= RegLowLast)) ||
-       ((arg_first >= RegHighFirst) && (arg_last <= RegLast)));
+      (reg_read_is_ram || ((arg_first >= RegFirst) && (arg_last <= RegLast)));
 
   // REG_WRITE: a RAM byte, or a writable register with its value in range
   assign reg_write_is_ram = arg_first < AddrSumWidth'(RamDepth);
   always_comb begin
-    reg_write_value_ok = 1'b1;
-    if (arg_reg_index >= DbgRegStackFirst) begin
-      // odd entries hold the high three bits of a return address
-      reg_write_value_ok = !arg_reg_index[0] || (req_arg2_q <= PcHighMax);
-    end else begin
-      unique case (arg_reg_index)
-        DbgRegBank: reg_write_value_ok = req_arg2_q <= BankMax;
-        DbgRegPch: reg_write_value_ok = req_arg2_q <= PcHighMax;
-        DbgRegSp: reg_write_value_ok = req_arg2_q <= SpMax;
-        DbgRegIntRegH: reg_write_value_ok = req_arg2_q <= PcHighMax;
-        DbgRegIntEn: reg_write_value_ok = req_arg2_q <= IntEnMax;
-        DbgRegFaultCode, DbgRegFaultPcL, DbgRegFaultPcH: reg_write_value_ok = 1'b0;
-        // indices above the fault PC and below the stack are holes in the map
-        default: reg_write_value_ok = (arg_reg_index <= DbgRegFaultPcH);
-      endcase
-    end
+    unique case (arg_reg_index) inside
+      DbgRegBank: reg_write_value_ok = req_arg2_q <= BankMax;
+      DbgRegPch, DbgRegIntRegH, DbgRegBp0H, DbgRegBp1H:
+      reg_write_value_ok = req_arg2_q <= PcHighMax;
+      DbgRegSp: reg_write_value_ok = req_arg2_q <= SpMax;
+      DbgRegIntEn: reg_write_value_ok = req_arg2_q <= IntEnMax;
+      DbgRegParityInject: reg_write_value_ok = req_arg2_q <= ParityArmMax;
+      DbgRegBpEnable: reg_write_value_ok = req_arg2_q <= BpEnableMax;
+      DbgRegFaultCode, DbgRegFaultPcL, DbgRegFaultPcH, DbgRegHaltCause: begin
+        reg_write_value_ok = 1'b0;  // read only
+      end
+      // odd stack entries hold the high three bits of a return address
+      [DbgRegStackFirst : DbgRegStackLast]: begin
+        reg_write_value_ok = !arg_reg_index[0] || (req_arg2_q <= PcHighMax);
+      end
+      // W, STATUS, FSR, INTCON, PCL, IntReg low, breakpoint low bytes; an
+      // index past DbgRegLast is outside the window and refused there
+      default: reg_write_value_ok = 1'b1;
+    endcase
   end
   assign reg_write_ok = reg_write_is_ram || (arg_is_reg_window && reg_write_value_ok);
   // STATUS bit 6 reads 0 and ignores writes, so a set bit 6 is not an error.
