@@ -665,7 +665,13 @@ module cmd_exec
       end
 
       S_REG_READ_RAM: begin
-        if (dbg.ram_grant) begin
+        if (dbg.ram_grant && dbg.ram_parity_error) begin
+          // The whole read is refused; the rest of the range is not read and
+          // the NAK is not remembered for retransmission.
+          ram_read_d = 1'b0;
+          respond = 1'b1;
+          respond_status = NakRamParity;
+        end else if (dbg.ram_grant) begin
           buf_op = BUF_BYTE;
           buf_byte = dbg.ram_rdata;
           fill_index_d = fill_index_q + 1'b1;
