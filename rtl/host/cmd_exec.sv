@@ -23,6 +23,9 @@ module cmd_exec
   localparam int unsigned ProgDepth = 2 ** PcWidth;
   localparam int unsigned BufIndexWidth = $clog2(MaxResponsePayload);
   localparam int unsigned WordIndexWidth = $clog2(ProgMaxWords);
+  // Bytes that BUF_LOAD fills at once: the longest fixed response (STATUS)
+  localparam int unsigned LoadBytes = (LenStatusResponse > LenInfoResponse) ? LenStatusResponse :
+      LenInfoResponse;
   localparam int unsigned AddrSumWidth = 17;  // a 16-bit address plus a count, no wrap
   localparam logic [AddrSumWidth-1:0] RegFirst = AddrSumWidth'(DbgRegBase);
   localparam logic [AddrSumWidth-1:0] RegLast = RegFirst + AddrSumWidth'(DbgRegLast);
@@ -62,7 +65,7 @@ module cmd_exec
   // Response buffer operations
   typedef enum logic [2:0] {
     BUF_HOLD,
-    BUF_LOAD,  // bytes 0..5 at once
+    BUF_LOAD,  // bytes 0..LoadBytes-1 at once
     BUF_VIEW,  // core registers from reg_view, all in one clock
     BUF_BYTE,  // one byte at an index
     BUF_WORD,  // one program word at a word index, high byte first
@@ -366,7 +369,7 @@ module cmd_exec
   // Next state
   // ---------------------------------------------------------------------------
   buf_op_e buf_op;
-  logic [LenInfoResponse-1:0][7:0] buf_load_bytes;
+  logic [LoadBytes-1:0][7:0] buf_load_bytes;
   logic [7:0] buf_byte;
   logic [BufIndexWidth-1:0] buf_byte_index;
   logic [WordIndexWidth-1:0] buf_word_index;
@@ -488,7 +491,7 @@ module cmd_exec
               respond_length = LengthWidth'(LenInfoResponse);
               respond_record = 1'b1;
               buf_op = BUF_LOAD;
-              buf_load_bytes = {
+              buf_load_bytes[LenInfoResponse-1:0] = {
                 state_byte, 8'(RAM_BANKS), VersionMinor, VersionMajor, InfoId1, InfoId0
               };
             end
@@ -526,6 +529,7 @@ module cmd_exec
               respond_record = 1'b1;
               buf_op = BUF_LOAD;
               buf_load_bytes = {
+                8'(dbg.halt_cause),
                 pc_low_byte,
                 pc_high_byte,
                 dbg.fault_pc[7:0],
@@ -902,7 +906,7 @@ module cmd_exec
   // and shifted out byte by byte, so byte_data is a register.
   always_ff @(posedge clk) begin
     unique case (buf_op)
-      BUF_LOAD:  rsp_buf_q[LenInfoResponse-1:0] <= buf_load_bytes;
+      BUF_LOAD:  rsp_buf_q[LoadBytes-1:0] <= buf_load_bytes;
       BUF_VIEW:  rsp_buf_q <= view_window;
       BUF_BYTE:  rsp_buf_q[buf_byte_index] <= buf_byte;
       BUF_WORD: begin
