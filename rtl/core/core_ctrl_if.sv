@@ -19,6 +19,7 @@ interface core_ctrl_if;
   logic faulted;
   logic [FaultCodeWidth-1:0] fault_code;
   logic [PcWidth-1:0] fault_pc;
+  logic [HaltCauseWidth-1:0] halt_cause;  // why the core last stopped
   // Strobes of the cycle, from run_ctrl
   logic fetch_capture;  // Q2 running: load the instruction register
   logic exec_capture;  // Q3 running: operand read and captured
@@ -50,6 +51,7 @@ interface core_ctrl_if;
       output faulted,
       output fault_code,
       output fault_pc,
+      output halt_cause,
       output fetch_capture,
       output exec_capture,
       output ram_read_phase,
@@ -121,6 +123,7 @@ interface core_ctrl_if;
       input halted,
       input faulted,
       input fault_code,
-      input fault_pc
+      input fault_pc,
+      input halt_cause
   );
 endinterface

@@ -15,6 +15,7 @@ interface core_ram_if;
   logic [   DataWidth-1:0] host_wdata;
   logic [   DataWidth-1:0] host_rdata;
   logic                    host_grant;
+  logic                    host_parity_error;  // with a read grant: the word has bad parity
 
   modport access (  // regfile
       output read_addr,
@@ -27,7 +28,8 @@ interface core_ram_if;
       input host_addr,
       input host_wdata,
       output host_rdata,
-      output host_grant
+      output host_grant,
+      output host_parity_error
   );
   modport host(  // core_ports
       output host_read,
@@ -35,6 +37,7 @@ interface core_ram_if;
       output host_addr,
       output host_wdata,
       input host_rdata,
-      input host_grant
+      input host_grant,
+      input host_parity_error
   );
 endinterface

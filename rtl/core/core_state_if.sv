@@ -4,17 +4,17 @@
 interface core_state_if;
   import overseer_pkg::*;
 
-  logic [    DataWidth-1:0] w;
-  logic [    DataWidth-1:0] status;
-  logic [    BankWidth-1:0] bank;
-  logic [    DataWidth-1:0] fsr;
-  logic [    DataWidth-1:0] intcon;
-  logic                     int_en;
-  logic [      PcWidth-1:0] pc;  // address of the instruction in execution, or the next one
-  logic [      PcWidth-1:0] pc_plus1;
+  logic [DataWidth-1:0] w;
+  logic [DataWidth-1:0] status;
+  logic [BankWidth-1:0] bank;
+  logic [DataWidth-1:0] fsr;
+  logic [DataWidth-1:0] intcon;
+  logic int_en;
+  logic [PcWidth-1:0] pc;  // address of the instruction in execution, or the next one
+  logic [PcWidth-1:0] pc_plus1;
   logic [StackPtrWidth-1:0] sp;
-  logic [      PcWidth-1:0] intreg;
-  logic [    DataWidth-1:0] stack_rdata;  // stack byte at the debug register index
+  logic [PcWidth-1:0] intreg;
+  logic [StackDepth-1:0][PcWidth-1:0] stack_entries;  // every return-address entry
 
   modport regfile(  // regfile
       output w,
@@ -33,7 +33,7 @@ interface core_state_if;
       output pc_plus1,
       output sp,
       output intreg,
-      output stack_rdata
+      output stack_entries
   );
   modport ctrl(  // run_ctrl
       input pc
@@ -48,6 +48,6 @@ interface core_state_if;
       input pc,
       input sp,
       input intreg,
-      input stack_rdata
+      input stack_entries
   );
 endinterface

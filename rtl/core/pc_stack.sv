@@ -32,7 +32,6 @@ module pc_stack
   logic [        PcWidth-1:0]              resume_pc;
   logic [        PcWidth-1:0]              boundary_pc;
   logic [StackIndexWidth-1:0]              debug_entry;
-  logic [        PcWidth-1:0]              debug_entry_value;
 
   assign pc_plus1                   = pc_q + 1'b1;
   assign push                       = dec.is_call;
@@ -117,14 +116,11 @@ module pc_stack
     end
   end
 
-  assign debug_entry_value = stack_q[debug_entry];
-  assign state.stack_rdata = ctrl.reg_index[0] ?
-      DataWidth'(debug_entry_value[PcWidth-1-:PcHighWidth]) : debug_entry_value[PcLowWidth-1:0];
-
   assign ctrl.squash = skip_pending_q;
   assign state.pc = pc_q;
   assign state.pc_plus1 = pc_plus1;
   assign state.sp = sp_q;
   assign state.intreg = intreg_q;
+  assign state.stack_entries = stack_q;
 
 endmodule

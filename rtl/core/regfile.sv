@@ -160,43 +160,45 @@ module regfile
     end
   end
 
-  assign wb.data           = alu_bus.result;
-  assign wb.skip           = alu_bus.skip;
-  assign wb.write_pcl      = dec.dest_file && sfr_space && (sfr_number == SfrPcl);
-  assign wb.write_pch      = dec.dest_file && sfr_space && (sfr_number == SfrPch);
-  assign wb.write_intcon   = dec.dest_file && sfr_space && (sfr_number == SfrIntcon);
-  assign wb.gie_next       = status_next[StatusGie];
-  assign wb.file_write     = dec.dest_file;
-  assign wb.file_is_ram    = target_ram;
-  assign wb.file_addr      = target_ram ? core_ram_addr : RamAddrWidth'(sfr_number);
-  assign wb.file_value     = write_status ? status_next : alu_bus.result;
+  assign wb.data               = alu_bus.result;
+  assign wb.skip               = alu_bus.skip;
+  assign wb.write_pcl          = dec.dest_file && sfr_space && (sfr_number == SfrPcl);
+  assign wb.write_pch          = dec.dest_file && sfr_space && (sfr_number == SfrPch);
+  assign wb.write_intcon       = dec.dest_file && sfr_space && (sfr_number == SfrIntcon);
+  assign wb.gie_next           = status_next[StatusGie];
+  assign wb.file_write         = dec.dest_file;
+  assign wb.file_is_ram        = target_ram;
+  assign wb.file_addr          = target_ram ? core_ram_addr : RamAddrWidth'(sfr_number);
+  assign wb.file_value         = write_status ? status_next : alu_bus.result;
 
-  assign state.w           = w_q;
-  assign state.status      = status_q;
-  assign state.bank        = bank_q;
-  assign state.fsr         = fsr_q;
+  assign state.w               = w_q;
+  assign state.status          = status_q;
+  assign state.bank            = bank_q;
+  assign state.fsr             = fsr_q;
 
   // ---------------------------------------------------------------------------
   // RAM ports: the core reads in Q3 and writes in Q4; the host reads in every
   // other clock and writes only while halted.
   // ---------------------------------------------------------------------------
-  assign core_ram_write    = ctrl.commit & dec.dest_file & target_ram;
-  assign host_ram_write    = ram.host_write & ctrl.halted;
+  assign core_ram_write        = ctrl.commit & dec.dest_file & target_ram;
+  assign host_ram_write        = ram.host_write & ctrl.halted;
   // The read port follows the phase alone (Q3 of a running core is the
   // core's, even in a clock that a core reset abandons).
-  assign ram.read_addr     = ctrl.ram_read_phase ? core_ram_addr : ram.host_addr;
-  assign ram.write_enable  = core_ram_write | host_ram_write;
-  assign ram.write_addr    = ctrl.halted ? ram.host_addr : core_ram_addr;
-  assign ram.write_data    = ctrl.halted ? ram.host_wdata : alu_bus.result;
-  assign ram.host_rdata    = ram.read_data;
-  assign ram.host_grant    = (ram.host_read & !ctrl.ram_read_phase) | host_ram_write;
+  assign ram.read_addr         = ctrl.ram_read_phase ? core_ram_addr : ram.host_addr;
+  assign ram.write_enable      = core_ram_write | host_ram_write;
+  assign ram.write_addr        = ctrl.halted ? ram.host_addr : core_ram_addr;
+  assign ram.write_data        = ctrl.halted ? ram.host_wdata : alu_bus.result;
+  assign ram.host_rdata        = ram.read_data;
+  assign ram.host_grant        = (ram.host_read & !ctrl.ram_read_phase) | host_ram_write;
+  // Placeholder until the RAM words carry parity.
+  assign ram.host_parity_error = 1'b0;
 
   // ---------------------------------------------------------------------------
   // MMIO 22..31: read strobe in Q3, write strobe in Q4
   // ---------------------------------------------------------------------------
-  assign mmio.index        = target_mmio ? MmioIndexWidth'(sfr_number - SfrMmioFirst) : '0;
-  assign mmio.read_strobe  = ctrl.exec_capture & dec.reads_file & target_mmio;
-  assign mmio.write_strobe = ctrl.commit & dec.dest_file & target_mmio;
-  assign mmio.write_data   = alu_bus.result;
+  assign mmio.index            = target_mmio ? MmioIndexWidth'(sfr_number - SfrMmioFirst) : '0;
+  assign mmio.read_strobe      = ctrl.exec_capture & dec.reads_file & target_mmio;
+  assign mmio.write_strobe     = ctrl.commit & dec.dest_file & target_mmio;
+  assign mmio.write_data       = alu_bus.result;
 
 endmodule

@@ -150,6 +150,8 @@ module run_ctrl
   assign ctrl.faulted          = faulted_q;
   assign ctrl.fault_code       = fault_code_q;
   assign ctrl.fault_pc         = fault_pc_q;
+  // Placeholder until the halt-cause register lands.
+  assign ctrl.halt_cause       = HALT_CAUSE_NONE;
   assign ctrl.fetch_capture    = running_q & phase_q2 & !ctrl.reset_req;
   assign ctrl.exec_capture     = running_q & phase_q3 & !ctrl.reset_req;
   assign ctrl.ram_read_phase   = running_q & phase_q3;

@@ -1,33 +1,34 @@
-// core_ports_checker: the debug register read returns the register that the
-// debug address map names (reserved indices read 0), and the run state, PC
-// and in-interrupt flag reach the debug port unchanged.
+// core_ports_checker: every byte of the debug register view is the register
+// that the debug address map names (unused indices read 0), and the run
+// state, PC, halt cause and in-interrupt flag reach the debug port unchanged.
 module core_ports_checker
   import overseer_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst,
-    input logic [DbgRegIndexWidth-1:0] reg_index,
-    input logic [       DataWidth-1:0] reg_rdata,
-    input logic [       DataWidth-1:0] w,
-    input logic [       DataWidth-1:0] status,
-    input logic [       BankWidth-1:0] bank,
-    input logic [       DataWidth-1:0] fsr,
-    input logic [       DataWidth-1:0] intcon,
-    input logic [         PcWidth-1:0] pc,
-    input logic [   StackPtrWidth-1:0] sp,
-    input logic [         PcWidth-1:0] intreg,
-    input logic                        int_en,
-    input logic [       DataWidth-1:0] stack_rdata,
-    input logic [  FaultCodeWidth-1:0] fault_code,
-    input logic [         PcWidth-1:0] fault_pc,
-    input logic                        core_running,
-    input logic                        core_halted,
-    input logic                        core_faulted,
-    input logic                        port_running,
-    input logic                        port_halted,
-    input logic                        port_faulted,
-    input logic [         PcWidth-1:0] port_pc,
-    input logic                        port_in_interrupt
+    input logic                                     clk,
+    input logic                                     rst,
+    input logic [   DbgRegCount-1:0][DataWidth-1:0] reg_view,
+    input logic [     DataWidth-1:0]                w,
+    input logic [     DataWidth-1:0]                status,
+    input logic [     BankWidth-1:0]                bank,
+    input logic [     DataWidth-1:0]                fsr,
+    input logic [     DataWidth-1:0]                intcon,
+    input logic [       PcWidth-1:0]                pc,
+    input logic [ StackPtrWidth-1:0]                sp,
+    input logic [       PcWidth-1:0]                intreg,
+    input logic                                     int_en,
+    input logic [    StackDepth-1:0][  PcWidth-1:0] stack,
+    input logic [FaultCodeWidth-1:0]                fault_code,
+    input logic [       PcWidth-1:0]                fault_pc,
+    input logic [HaltCauseWidth-1:0]                halt_cause,
+    input logic [HaltCauseWidth-1:0]                port_halt_cause,
+    input logic                                     core_running,
+    input logic                                     core_halted,
+    input logic                                     core_faulted,
+    input logic                                     port_running,
+    input logic                                     port_halted,
+    input logic                                     port_faulted,
+    input logic [       PcWidth-1:0]                port_pc,
+    input logic                                     port_in_interrupt
 );
 
   // Random initial state: the first clock edge can come before the
@@ -39,40 +40,52 @@ module core_ports_checker
   always @(posedge clk) armed <= 1'b1;
   assign checks_off = rst || !armed;
 
-  // Each value zero-extended to the byte of the debug map.
-  logic [DataWidth-1:0] expected_rdata;
-
-  always_comb begin
-    expected_rdata = '0;
-    if (reg_index >= DbgRegStackFirst) begin
-      expected_rdata = stack_rdata;
-    end else begin
-      case (reg_index)
-        DbgRegW:         expected_rdata = w;
-        DbgRegStatus:    expected_rdata = status;
-        DbgRegBank:      expected_rdata = DataWidth'(bank);
-        DbgRegFsr:       expected_rdata = fsr;
-        DbgRegIntcon:    expected_rdata = intcon;
-        DbgRegPcl:       expected_rdata = pc[PcLowWidth-1:0];
-        DbgRegPch:       expected_rdata = DataWidth'(pc >> PcLowWidth);
-        DbgRegSp:        expected_rdata = DataWidth'(sp);
-        DbgRegIntRegL:   expected_rdata = intreg[PcLowWidth-1:0];
-        DbgRegIntRegH:   expected_rdata = DataWidth'(intreg >> PcLowWidth);
-        DbgRegIntEn:     expected_rdata = DataWidth'(int_en);
-        DbgRegFaultCode: expected_rdata = DataWidth'(fault_code);
-        DbgRegFaultPcL:  expected_rdata = fault_pc[PcLowWidth-1:0];
-        DbgRegFaultPcH:  expected_rdata = DataWidth'(fault_pc >> PcLowWidth);
-        default:         expected_rdata = '0;
-      endcase
+  // Each value zero-extended to the byte of the debug map, by index.
+  function automatic logic [DataWidth-1:0] expected_byte(int unsigned index);
+    logic [PcWidth-1:0] entry;
+    entry = stack[(index-32'(DbgRegStackFirst))/2];
+    if (index >= 32'(DbgRegStackFirst) && index <= 32'(DbgRegStackLast)) begin
+      return (index % 2 == 0) ? entry[PcLowWidth-1:0] : DataWidth'(entry >> PcLowWidth);
     end
+    case (index)
+      32'(DbgRegW):         return w;
+      32'(DbgRegStatus):    return status;
+      32'(DbgRegBank):      return DataWidth'(bank);
+      32'(DbgRegFsr):       return fsr;
+      32'(DbgRegIntcon):    return intcon;
+      32'(DbgRegPcl):       return pc[PcLowWidth-1:0];
+      32'(DbgRegPch):       return DataWidth'(pc >> PcLowWidth);
+      32'(DbgRegSp):        return DataWidth'(sp);
+      32'(DbgRegIntRegL):   return intreg[PcLowWidth-1:0];
+      32'(DbgRegIntRegH):   return DataWidth'(intreg >> PcLowWidth);
+      32'(DbgRegIntEn):     return DataWidth'(int_en);
+      32'(DbgRegFaultCode): return DataWidth'(fault_code);
+      32'(DbgRegFaultPcL):  return fault_pc[PcLowWidth-1:0];
+      32'(DbgRegFaultPcH):  return DataWidth'(fault_pc >> PcLowWidth);
+      32'(DbgRegHaltCause): return DataWidth'(halt_cause);
+      default:              return '0;
+    endcase
+  endfunction
+
+  for (genvar index = 0; index < DbgRegCount; index++) begin : g_view
+    a_register_view :
+    assert property (@(posedge clk) disable iff (checks_off) reg_view[index] == expected_byte(
+        index
+    ))
+    else
+      $error(
+          "core_ports: debug register %0d reads %0h, not %0h",
+          index,
+          reg_view[index],
+          expected_byte(
+              index
+          )
+      );
   end
 
-  a_register_read :
-  assert property (@(posedge clk) disable iff (checks_off) reg_rdata == expected_rdata)
-  else
-    $error(
-        "core_ports: debug register %0d reads %0h, not %0h", reg_index, reg_rdata, expected_rdata
-    );
+  a_halt_cause_out :
+  assert property (@(posedge clk) disable iff (checks_off) port_halt_cause == halt_cause)
+  else $error("core_ports: halt cause on the debug port differs from the core's");
 
   a_run_state_out :
   assert property (@(posedge clk) disable iff (checks_off)
