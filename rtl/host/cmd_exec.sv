@@ -256,11 +256,13 @@ module cmd_exec
 
   // Core registers of a REG_READ: reg_view moved down to the first index in
   // one clock; bytes past the count are not sent.
+  // The registers past the window's end only move down into it.
   logic [DbgRegCount-1:0][DataWidth-1:0] view_shifted;
   logic [MaxResponsePayload-1:0][7:0] view_window;
+  logic [DbgRegCount-MaxResponsePayload-1:0][DataWidth-1:0] unused_view_tail;
 
   assign view_shifted = dbg.reg_view >> {arg_reg_index, 3'b000};
-  assign view_window = view_shifted[MaxResponsePayload-1:0];
+  assign {unused_view_tail, view_window} = view_shifted;
 
   // REG_READ: the whole range in RAM, or in the core registers
   // 0x1000 .. 0x1000 + DbgRegLast.
@@ -297,9 +299,8 @@ module cmd_exec
       req_arg2_q;
 
   // PROG_WRITE: payload is addr_hi, addr_lo, then N words high byte first.
-  // The payload is read from cmd_if here and while the words are written:
-  // frame_rx's buffer holds it until the next frame's payload arrives, at
-  // least four character times later, long after the last word is written.
+  // The words are read from frame_rx's payload buffer here and while they
+  // are written; payload_hold keeps the buffer unchanged meanwhile.
   for (genvar word = 0; word < ProgMaxWords; word++) begin : g_prog_word
     assign prog_words[word] = {cmd_in.payload[2+2*word], cmd_in.payload[3+2*word]};
   end
@@ -947,6 +948,13 @@ module cmd_exec
   assign prog.read_enable = prog_read_enable_q;
   assign prog.write_strobe = prog_write_strobe_q;
   assign prog.write_data = prog_wdata_q;
+
+  // This unit owns frame_rx's payload buffer from the valid clock of a
+  // descriptor it executes. The arguments are registered in that clock; after
+  // it the argument checks (S_CHECK), the first PROG_WRITE word (S_EXECUTE)
+  // and the other words (S_PROG_WRITE) still read the buffer.
+  assign cmd_in.payload_hold = ((state_q == S_CHECK) || (state_q == S_EXECUTE) ||
+                                (state_q == S_PROG_WRITE)) && (req_length_q != '0);
 
   assign mmio.index = mmio_index_q;
   assign mmio.read_strobe = mmio_read_strobe_q;

@@ -1,8 +1,8 @@
 // frame_rx: request receiver. Hunts SOF, takes CMD, SEQ, LEN, the payload
 // and the CRC, checks CRC, then command, then length, and hands cmd_exec one
-// descriptor per frame or line error on cmd_if, valid for one clock only.
-// An overrun beat is taken as an ordinary byte: the byte lost before it
-// shows as a bad CRC or a timeout.
+// descriptor per frame or line error on cmd_if, valid for one clock only. An
+// overrun beat is an ordinary byte; a payload byte that comes while cmd_exec
+// holds the buffer is not stored, and its frame is answered NakBusy.
 module frame_rx
   import overseer_pkg::*;
 (
@@ -69,6 +69,8 @@ module frame_rx
   logic                             valid_q;
   logic      [            7:0]      error_q;
   logic                             unused_ready;
+  logic                             payload_write;
+  logic                             payload_held;  // a payload byte came while held
 
   // frame_rx always keeps up: one beat a clock at most, processed at once.
   assign rx_in.ready = 1'b1;
@@ -236,7 +238,9 @@ module frame_rx
               // Presented the clock after the last byte's beat, so a HALT
               // reaches cmd_exec with one clock of latency.
               crc_received <= {crc_hi_q, rx_in.data};
-              error_q      <= verdict;
+              // A byte dropped under the hold makes the frame unusable: it
+              // came while the previous frame was still executing.
+              error_q      <= payload_held ? NakBusy : verdict;
               valid_q      <= 1'b1;
               state        <= RX_HUNT;
             end
@@ -254,17 +258,29 @@ module frame_rx
     end
   end
 
-  // Payload bytes beyond MaxPayload are counted and CRC'd but not stored. Data
-  // only, so not reset; cmd_exec reads no more than LEN bytes.
+  // Payload bytes beyond MaxPayload are counted and CRC'd but not stored, and
+  // so is every payload byte while cmd_exec holds the buffer. Data only, so
+  // not reset; cmd_exec reads no more than LEN bytes.
+  assign payload_write = char_beat && (state == RX_PAYLOAD) && !cmd_out.payload_hold;
+
   always_ff @(posedge clk) begin
     for (int byte_index = 0; byte_index < MaxPayload; byte_index++) begin
-      if (char_beat && (state == RX_PAYLOAD) && (payload_index == CountWidth'(byte_index))) begin
+      if (payload_write && (payload_index == CountWidth'(byte_index))) begin
         payload_q[byte_index] <= rx_in.data;
       end
     end
   end
 
-  // Fields hold from the valid clock until the next frame's bytes arrive.
+  always_ff @(posedge clk) begin
+    if (rst || crc_clear) begin
+      payload_held <= 1'b0;
+    end else if (char_beat && (state == RX_PAYLOAD) && cmd_out.payload_hold) begin
+      payload_held <= 1'b1;
+    end
+  end
+
+  // Header fields hold from the valid clock until the next frame's bytes
+  // arrive; the payload also while cmd_exec holds it.
   assign cmd_out.valid           = valid_q;
   assign cmd_out.error           = error_q;
   assign cmd_out.command         = command_q;

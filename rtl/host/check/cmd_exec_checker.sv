@@ -1,51 +1,55 @@
-// cmd_exec_checker: assertions of cmd_exec, bound to every instance. It keeps
-// its own count of owed responses, busy slot and last executed frame, and
-// checks the response handshakes, one response per descriptor, the busy and
-// retransmission rules, the run-control pulses, halt timing, and that writes
-// and program-memory accesses happen only while the core is halted.
+// cmd_exec_checker: assertions of cmd_exec, bound to every instance. From its
+// own count of owed responses, busy slot and last frame it checks the
+// handshakes, one response per descriptor, busy and retransmission, payload
+// ownership, no effect of a frame-level NAK, run-control pulses, halt timing,
+// and writes and program-memory accesses only while the core is halted.
 module cmd_exec_checker
   import overseer_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst,
+    input logic clk,
+    input logic rst,
     // Command descriptor
-    input logic                      cmd_valid,
-    input logic                      cmd_ready,
-    input logic [               7:0] cmd_error,
-    input logic [               7:0] cmd_command,
-    input logic [               7:0] cmd_seq,
-    input logic [              15:0] cmd_crc,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic [7:0] cmd_error,
+    input logic [7:0] cmd_command,
+    input logic [7:0] cmd_seq,
+    input logic [15:0] cmd_crc,
+    input logic [LengthWidth-1:0] cmd_length,
+    input logic [MaxPayload-1:0][7:0] cmd_payload,
+    input logic payload_hold,
+    input logic payload_in_use,  // cmd_exec reads the payload in this clock
     // Response port
-    input logic                      hdr_valid,
-    input logic                      hdr_ready,
-    input logic [               7:0] rsp_status,
-    input logic [               7:0] rsp_seq,
-    input logic [   LengthWidth-1:0] rsp_length,
-    input logic                      byte_valid,
-    input logic                      byte_ready,
-    input logic [               7:0] byte_data,
-    input logic                      rsp_idle,
+    input logic hdr_valid,
+    input logic hdr_ready,
+    input logic [7:0] rsp_status,
+    input logic [7:0] rsp_seq,
+    input logic [LengthWidth-1:0] rsp_length,
+    input logic byte_valid,
+    input logic byte_ready,
+    input logic [7:0] byte_data,
+    input logic rsp_idle,
     // Debug port
-    input logic                      halt_req,
-    input logic                      run_req,
-    input logic                      step_req,
-    input logic                      reset_req,
-    input logic                      halted,
-    input logic                      faulted,
-    input logic                      reg_write,
-    input logic                      ram_read,
-    input logic                      ram_write,
-    input logic [  RamAddrWidth-1:0] ram_addr,
-    input logic [               7:0] ram_wdata,
-    input logic                      ram_grant,
+    input logic halt_req,
+    input logic run_req,
+    input logic step_req,
+    input logic reset_req,
+    input logic halted,
+    input logic faulted,
+    input logic reg_write,
+    input logic ram_read,
+    input logic ram_write,
+    input logic [RamAddrWidth-1:0] ram_addr,
+    input logic [7:0] ram_wdata,
+    input logic ram_grant,
     // Program-memory port
-    input logic [       PcWidth-1:0] prog_addr,
-    input logic                      prog_read_enable,
-    input logic                      prog_write_strobe,
+    input logic [PcWidth-1:0] prog_addr,
+    input logic prog_read_enable,
+    input logic prog_write_strobe,
     // MMIO port
     input logic [MmioIndexWidth-1:0] mmio_index,
-    input logic                      mmio_read_strobe,
-    input logic                      mmio_write_strobe
+    input logic mmio_read_strobe,
+    input logic mmio_write_strobe
 );
 
   // Longest time from a descriptor to its header with frame_tx idle: a
@@ -57,27 +61,30 @@ module cmd_exec_checker
                            CmdMmioWrite};
   endfunction
 
-  logic                   cmd_take;
-  logic                   hdr_take;
-  logic                   byte_take;
-  logic                   owed_any;
-  logic                   halt_frame;
-  logic                   retransmission;
-  logic [            1:0] owed_count;  // descriptors taken, header not yet taken
-  logic                   busy_owed;  // a busy NAK owed, header not yet taken
-  logic [            7:0] busy_seq;
-  logic                   busy_on_line;  // the NakBusy header taken, frame_tx not done
-  logic                   exec_owed;  // the executed descriptor's header not yet taken
-  logic [            7:0] exec_seq;
-  logic [            7:0] exec_command;
-  logic [           15:0] exec_crc;
-  logic                   exec_repeat;  // the executed descriptor is a retransmission
-  logic                   last_valid;
-  logic                   last_changes_state;
-  logic [            7:0] last_seq;
-  logic [           15:0] last_crc;
-  logic [LengthWidth-1:0] bytes_owed;
-  logic [            7:0] wait_clocks;
+  logic                        cmd_take;
+  logic                        hdr_take;
+  logic                        byte_take;
+  logic                        owed_any;
+  logic                        halt_frame;
+  logic                        retransmission;
+  logic [            1:0]      owed_count;  // descriptors taken, header not yet taken
+  logic                        busy_owed;  // a busy NAK owed, header not yet taken
+  logic [            7:0]      busy_seq;
+  logic                        busy_on_line;  // the NakBusy header taken, frame_tx not done
+  logic                        exec_owed;  // the executed descriptor's header not yet taken
+  logic [            7:0]      exec_seq;
+  logic [            7:0]      exec_error;  // the executed descriptor's frame-level code
+  logic [LengthWidth-1:0]      exec_length;
+  logic [ MaxPayload-1:0][7:0] exec_payload;  // its payload as handed over
+  logic [            7:0]      exec_command;
+  logic [           15:0]      exec_crc;
+  logic                        exec_repeat;  // the executed descriptor is a retransmission
+  logic                        last_valid;
+  logic                        last_changes_state;
+  logic [            7:0]      last_seq;
+  logic [           15:0]      last_crc;
+  logic [LengthWidth-1:0]      bytes_owed;
+  logic [            7:0]      wait_clocks;
 
   assign cmd_take = cmd_valid && cmd_ready;
   assign hdr_take = hdr_valid && hdr_ready;
@@ -99,6 +106,8 @@ module cmd_exec_checker
       busy_on_line <= 1'b0;
       exec_owed <= 1'b0;
       exec_seq <= '0;
+      exec_error <= StatusAck;
+      exec_length <= '0;
       exec_command <= '0;
       exec_crc <= '0;
       exec_repeat <= 1'b0;
@@ -114,6 +123,8 @@ module cmd_exec_checker
       end else if (cmd_take) begin
         exec_owed <= 1'b1;
         exec_seq <= cmd_seq;
+        exec_error <= cmd_error;
+        exec_length <= cmd_length;
         exec_command <= cmd_error == StatusAck ? cmd_command : 8'h00;
         exec_crc <= cmd_crc;
         exec_repeat <= (cmd_error == StatusAck) && retransmission;
@@ -136,6 +147,24 @@ module cmd_exec_checker
       end
     end
   end
+
+  // The executed descriptor's payload, data only
+  always_ff @(posedge clk) begin
+    if (cmd_take && !owed_any) begin
+      exec_payload <= cmd_payload;
+    end
+  end
+
+  function automatic logic payload_unchanged(input logic [MaxPayload-1:0][7:0] now,
+                                             input logic [MaxPayload-1:0][7:0] taken,
+                                             input logic [LengthWidth-1:0] length);
+    for (int index = 0; index < MaxPayload; index++) begin
+      if ((LengthWidth'(index) < length) && (now[index] != taken[index])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // Payload bytes still owed for the last header taken by frame_tx
   always_ff @(posedge clk) begin
@@ -221,9 +250,22 @@ module cmd_exec_checker
   assert property (hdr_valid && busy_owed && !exec_owed |-> rsp_status == NakBusy && rsp_seq == busy_seq)
   else $error("owed busy NAK answered with another status or SEQ");
 
+  // NakBusy answers an executed descriptor only when frame_rx marked it so
+  // (a payload byte dropped under the hold).
   a_exec_answer_first :
-  assert property (hdr_valid && exec_owed |-> rsp_seq == exec_seq && rsp_status != NakBusy)
+  assert property (hdr_valid && exec_owed |-> rsp_seq == exec_seq &&
+      ((rsp_status != NakBusy) || (exec_error == NakBusy)))
   else $error("executed descriptor not answered first, or answered NakBusy");
+
+  a_frame_nak_kept :
+  assert property (hdr_valid && exec_owed && (exec_error != StatusAck) |-> rsp_status == exec_error)
+  else $error("a frame-level NAK descriptor answered with another status");
+
+  // A descriptor with an error status has no effect at all.
+  a_frame_nak_no_effect :
+  assert property (exec_owed && (exec_error != StatusAck) |-> !(halt_req || run_req || step_req ||
+          reset_req || reg_write || ram_write || prog_write_strobe || mmio_write_strobe))
+  else $error("a frame-level NAK descriptor changed the block");
 
   a_frame_nak_passed :
   assert property (hdr_valid && exec_owed && (exec_command == 8'h00) |-> rsp_status != StatusAck)
@@ -238,6 +280,24 @@ module cmd_exec_checker
   a_retransmit_ack :
   assert property (hdr_valid && exec_owed && exec_repeat |-> rsp_status == StatusAck)
   else $error("retransmission not answered with the stored ACK");
+
+  // ---------------------------------------------------------------------------
+  // Payload ownership: the payload that cmd_exec still reads is held and is
+  // the one handed over with the descriptor
+  // ---------------------------------------------------------------------------
+  a_payload_held_in_use :
+  assert property (exec_owed && payload_in_use && (exec_length != '0) |-> payload_hold)
+  else $error("payload read by cmd_exec without payload_hold");
+
+  a_payload_in_use_unchanged :
+  assert property (exec_owed && payload_in_use |-> payload_unchanged(
+      cmd_payload, exec_payload, exec_length
+  ))
+  else $error("payload byte changed while cmd_exec still reads it");
+
+  a_hold_only_owed :
+  assert property (payload_hold |-> exec_owed)
+  else $error("payload_hold without a descriptor in execution");
 
   // ---------------------------------------------------------------------------
   // Run control: one-clock pulses, one at a time, only where the core acts

@@ -1,32 +1,34 @@
 // frame_rx_checker: descriptor timing and contents of frame_rx: one-clock
 // valid, the clock after the last byte's beat or after the idle gap, legal
 // codes, SEQ 0 on line-error NAKs, the length rule and CRC of every ACK,
-// the inter-byte timeout and the idle gap. A clock edge at time 0, before
-// reset is applied, is never checked.
+// the inter-byte timeout, the idle gap and the payload buffer under the hold.
+// A clock edge at time 0, before reset is applied, is never checked.
 module frame_rx_checker
   import overseer_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst,
-    input logic                   tick,
-    input logic                   rx_valid,
-    input logic                   rx_ready,
-    input logic                   rx_framing_error,
-    input logic                   rx_line_break,
-    input logic                   rx_line_active,
-    input logic                   cmd_valid,
-    input logic [            7:0] cmd_error,
-    input logic [            7:0] cmd_command,
-    input logic [            7:0] cmd_sequence_number,
-    input logic [LengthWidth-1:0] cmd_length,
-    input logic [           15:0] cmd_crc,
-    input logic [           15:0] crc_value,
-    input logic                   state_payload,
-    input logic                   state_crc_lo,
-    input logic                   state_discard,
-    input logic                   in_frame,
-    input logic [            7:0] payload_index,
-    input logic [            7:0] last_index
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        tick,
+    input logic                        rx_valid,
+    input logic                        rx_ready,
+    input logic                        rx_framing_error,
+    input logic                        rx_line_break,
+    input logic                        rx_line_active,
+    input logic                        cmd_valid,
+    input logic [            7:0]      cmd_error,
+    input logic [            7:0]      cmd_command,
+    input logic [            7:0]      cmd_sequence_number,
+    input logic [LengthWidth-1:0]      cmd_length,
+    input logic [           15:0]      cmd_crc,
+    input logic [           15:0]      crc_value,
+    input logic                        state_payload,
+    input logic                        state_crc_lo,
+    input logic                        state_discard,
+    input logic                        in_frame,
+    input logic [            7:0]      payload_index,
+    input logic [            7:0]      last_index,
+    input logic [ MaxPayload-1:0][7:0] cmd_payload,
+    input logic                        payload_hold
 );
 
   localparam int unsigned TimeoutTicks = InterByteTimeoutBits * OversampleRate;
@@ -75,6 +77,18 @@ module frame_rx_checker
     endcase
   endfunction
 
+  // A payload byte of the frame in progress came while cmd_exec held the
+  // buffer; cleared by the frame's descriptor.
+  logic held_in_frame;
+
+  always_ff @(posedge clk) begin
+    if (rst || cmd_valid) begin
+      held_in_frame <= 1'b0;
+    end else if (clean_beat && state_payload && payload_hold) begin
+      held_in_frame <= 1'b1;
+    end
+  end
+
   assign clean_beat = rx_valid && rx_ready && !rx_framing_error && !rx_line_break;
   assign line_nak   = cmd_error inside {NakFramingError, NakBreak, NakTimeout};
   assign frame_nak  = cmd_error inside {NakBadCrc, NakUnknownCommand, NakBadLength};
@@ -89,7 +103,7 @@ module frame_rx_checker
 
   a_error_legal :
   assert property (@(posedge clk) disable iff (rst || $time == 0) cmd_valid |-> (cmd_error == StatusAck) || line_nak
-      || frame_nak)
+      || frame_nak || (cmd_error == NakBusy))
   else $error("frame_rx: illegal descriptor code %0h", cmd_error);
 
   a_frame_after_last_beat :
@@ -155,6 +169,23 @@ module frame_rx_checker
   assert property (@(posedge clk) disable iff (rst || $time == 0) state_payload |-> payload_index <= last_index)
   else $error("frame_rx: payload index past LEN");
 
+  // Payload ownership: the buffer is cmd_exec's while it holds it.
+  a_payload_stable_held :
+  assert property (@(posedge clk) disable iff (rst || $time == 0) payload_hold |=> $stable(
+      cmd_payload
+  ))
+  else $error("frame_rx: payload buffer written while cmd_exec holds it");
+
+  a_held_frame_busy :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    cmd_valid && !line_nak && held_in_frame |-> cmd_error == NakBusy)
+  else $error("frame_rx: frame with a payload byte dropped under the hold not answered NakBusy");
+
+  a_busy_only_held :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    cmd_valid && (cmd_error == NakBusy) |-> held_in_frame)
+  else $error("frame_rx: NakBusy descriptor without a payload byte under the hold");
+
   c_ack :
   cover property (@(posedge clk) disable iff (rst) cmd_valid && (cmd_error == StatusAck));
   c_bad_crc :
@@ -163,5 +194,7 @@ module frame_rx_checker
   cover property (@(posedge clk) disable iff (rst) cmd_valid && (cmd_error == NakTimeout));
   c_break :
   cover property (@(posedge clk) disable iff (rst) cmd_valid && (cmd_error == NakBreak));
+  c_held_busy :
+  cover property (@(posedge clk) disable iff (rst) cmd_valid && (cmd_error == NakBusy));
 
 endmodule

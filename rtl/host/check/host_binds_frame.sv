@@ -30,7 +30,9 @@ bind frame_rx frame_rx_checker u_frame_rx_checker (
     .state_discard      (state == RX_DISCARD),
     .in_frame           (in_frame),
     .payload_index      (payload_index),
-    .last_index         (last_index)
+    .last_index         (last_index),
+    .cmd_payload        (cmd_out.payload),
+    .payload_hold       (cmd_out.payload_hold)
 );
 
 bind frame_tx frame_tx_checker u_frame_tx_checker (
