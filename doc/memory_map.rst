@@ -68,6 +68,14 @@ starting in the first clock after the reset is released inside the block.
   characters of 10 bits, 960 ticks, that is 3,840 clocks at the smallest
   ``BAUD_DIV`` (``BaudDivMin`` = 4), more than the longest initialization of
   2,048 clocks. So the host never sees it; a checker asserts both facts.
+* A line-error NAK (a framing error or a break in the first character after
+  the reset) needs at least 475 ticks: the character up to stop sample 11
+  and the idle gap of 320 ticks. That is 1,900 clocks at ``BAUD_DIV`` = 4,
+  so with ``BAUD_DIV`` = 4 and ``RAM_BANKS`` = 15 or 16 such a NAK may be
+  answered before the initialization ends; at every other legal pair it
+  cannot. It has no effect on the core or the RAM. The checker asserts that
+  no descriptor at all completes during the initialization wherever 475
+  ticks outlast it, and that no frame descriptor does at any legal pair.
 * RESET_CORE does not re-initialize the RAM: a debugger that resets the core
   keeps its data.
 
