@@ -13,6 +13,7 @@ rtl/core/alu.sv
 rtl/core/regfile.sv
 rtl/core/pc_stack.sv
 rtl/core/irq_ctrl.sv
+rtl/core/ram_init.sv
 rtl/core/run_ctrl.sv
 rtl/core/core_ports.sv
 rtl/core/seq_core.sv

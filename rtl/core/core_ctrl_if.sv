@@ -31,12 +31,19 @@ interface core_ctrl_if;
   logic irq_take;  // commit, and the interrupt entry is made
   logic reg_write_en;  // debug register write, only when halted
   logic core_reset;  // architectural registers to reset values
+  // Data RAM initialization after the block reset, from ram_init
+  logic ram_init_busy;  // writing zeros: no start, no host grant
+  logic ram_init_last;  // the last initialization write is in this clock
+  logic [RamAddrWidth-1:0] ram_init_addr;
+  // Hardware breakpoints: the next instruction is at enabled breakpoint i
+  logic [BreakpointCount-1:0] breakpoint_hit;
   // Reports from the units, valid in Q3 and Q4
   logic fault_undefined;
   logic fault_stack_overflow;
   logic fault_stack_underflow;
   logic fault_retfie_outside;
   logic fault_ram_range;
+  logic fault_ram_parity;
   logic irq_due;
   logic squash;  // this slot is a squashed instruction
 
@@ -67,7 +74,16 @@ interface core_ctrl_if;
       input fault_stack_underflow,
       input fault_retfie_outside,
       input fault_ram_range,
-      input irq_due
+      input fault_ram_parity,
+      input irq_due,
+      input ram_init_busy,
+      input ram_init_last,
+      input breakpoint_hit
+  );
+  modport init(  // ram_init
+      output ram_init_busy,
+      output ram_init_last,
+      output ram_init_addr
   );
   modport decoder(  // decoder
       input fetch_capture,
@@ -85,7 +101,10 @@ interface core_ctrl_if;
       input reg_write_en,
       input reg_index,
       input reg_wdata,
-      output fault_ram_range
+      input ram_init_busy,
+      input ram_init_addr,
+      output fault_ram_range,
+      output fault_ram_parity
   );
   modport pcstack(
       input boundary,
@@ -96,9 +115,11 @@ interface core_ctrl_if;
       input reg_write_en,
       input reg_index,
       input reg_wdata,
+      input irq_due,
       output fault_stack_overflow,
       output fault_stack_underflow,
-      output squash
+      output squash,
+      output breakpoint_hit
   );
   modport irq(
       input slot_active,

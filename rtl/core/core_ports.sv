@@ -68,6 +68,12 @@ module core_ports
     dbg.reg_view[DbgRegFaultPcL] = ctrl.fault_pc[PcLowWidth-1:0];
     dbg.reg_view[DbgRegFaultPcH] = DataWidth'(ctrl.fault_pc[PcWidth-1-:PcHighWidth]);
     dbg.reg_view[DbgRegHaltCause] = DataWidth'(ctrl.halt_cause);
+    dbg.reg_view[DbgRegParityInject] = DataWidth'(ram.parity_inject);
+    dbg.reg_view[DbgRegBp0L] = state.bp_addr[0][PcLowWidth-1:0];
+    dbg.reg_view[DbgRegBp0H] = DataWidth'(state.bp_addr[0][PcWidth-1-:PcHighWidth]);
+    dbg.reg_view[DbgRegBp1L] = state.bp_addr[1][PcLowWidth-1:0];
+    dbg.reg_view[DbgRegBp1H] = DataWidth'(state.bp_addr[1][PcWidth-1-:PcHighWidth]);
+    dbg.reg_view[DbgRegBpEnable] = DataWidth'(state.bp_enable);
     for (int entry = 0; entry < StackDepth; entry++) begin
       dbg.reg_view[32'(DbgRegStackFirst)+2*entry] = state.stack_entries[entry][PcLowWidth-1:0];
       dbg.reg_view[32'(DbgRegStackFirst)+2*entry+1] =

@@ -1,14 +1,15 @@
 // core_ram_if: the register file's access to the data RAM instance in the
-// core top, and the host's RAM requests from the debug port. The RAM wrapper
-// has flat ports: seq_core, which holds it, connects the array members itself.
+// core top, and the host's RAM requests from the debug port. RAM words are
+// {parity, byte}. The RAM wrapper has flat ports: seq_core, which holds it,
+// connects the array members itself.
 interface core_ram_if;
   import overseer_pkg::*;
 
   logic [RamAddrWidth-1:0] read_addr;
-  logic [   DataWidth-1:0] read_data;
+  logic [RamWordWidth-1:0] read_data;  // {parity, byte}
   logic                    write_enable;
   logic [RamAddrWidth-1:0] write_addr;
-  logic [   DataWidth-1:0] write_data;
+  logic [RamWordWidth-1:0] write_data;  // {parity, byte}
   logic                    host_read;
   logic                    host_write;
   logic [RamAddrWidth-1:0] host_addr;
@@ -16,6 +17,7 @@ interface core_ram_if;
   logic [   DataWidth-1:0] host_rdata;
   logic                    host_grant;
   logic                    host_parity_error;  // with a read grant: the word has bad parity
+  logic                    parity_inject;  // the next RAM write stores inverted parity
 
   modport access (  // regfile
       output read_addr,
@@ -29,7 +31,8 @@ interface core_ram_if;
       input host_wdata,
       output host_rdata,
       output host_grant,
-      output host_parity_error
+      output host_parity_error,
+      output parity_inject
   );
   modport host(  // core_ports
       output host_read,
@@ -38,6 +41,7 @@ interface core_ram_if;
       output host_wdata,
       input host_rdata,
       input host_grant,
-      input host_parity_error
+      input host_parity_error,
+      input parity_inject
   );
 endinterface

@@ -15,6 +15,8 @@ interface core_state_if;
   logic [StackPtrWidth-1:0] sp;
   logic [PcWidth-1:0] intreg;
   logic [StackDepth-1:0][PcWidth-1:0] stack_entries;  // every return-address entry
+  logic [BreakpointCount-1:0][PcWidth-1:0] bp_addr;  // hardware breakpoint addresses
+  logic [BreakpointCount-1:0] bp_enable;
 
   modport regfile(  // regfile
       output w,
@@ -33,7 +35,9 @@ interface core_state_if;
       output pc_plus1,
       output sp,
       output intreg,
-      output stack_entries
+      output stack_entries,
+      output bp_addr,
+      output bp_enable
   );
   modport ctrl(  // run_ctrl
       input pc
@@ -48,6 +52,8 @@ interface core_state_if;
       input pc,
       input sp,
       input intreg,
-      input stack_entries
+      input stack_entries,
+      input bp_addr,
+      input bp_enable
   );
 endinterface

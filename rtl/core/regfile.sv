@@ -1,6 +1,7 @@
 // regfile: W, STATUS, BANK and FSR, the data-memory map (RAM, INDF, SFRs,
-// MMIO 22..31) with the RAM range check, the operand read of Q3 into the
-// operand register, the writeback of Q4, and the host's share of the RAM ports.
+// MMIO 22..31) with the RAM range and parity checks, the operand read of Q3
+// into the operand register, the writeback of Q4, and the RAM ports shared by
+// the core, the host and the initialization, with the parity generation.
 module regfile
   import overseer_pkg::*;
 #(
@@ -23,8 +24,10 @@ module regfile
   logic [     DataWidth-1:0] fsr_q;
   // File operand read in Q3 and held for the ALU of Q4: the RAM read port and
   // the MMIO read data belong to others in Q4, and the register splits the RAM
-  // read mux from the ALU and writeback (two half-length timing paths).
-  logic [     DataWidth-1:0] operand_q;
+  // read mux from the ALU and writeback (two half-length timing paths). A RAM
+  // operand keeps its parity bit beside the byte, checked in Q4.
+  logic [  RamWordWidth-1:0] operand_q;
+  logic                      parity_inject_q;
 
   logic                      sfr_space;
   logic [SfrNumberWidth-1:0] sfr_number;
@@ -43,6 +46,10 @@ module regfile
   logic [     DataWidth-1:0] status_next;
   logic                      core_ram_write;
   logic                      host_ram_write;
+  logic                      host_read_grant;
+  logic                      inject_write;
+  logic [     DataWidth-1:0] write_byte;
+  logic                      write_parity;
 
   // ---------------------------------------------------------------------------
   // Data memory map: BANK[4] = 0 is RAM {BANK[3:0], f}; BANK[4] = 1 is the
@@ -75,7 +82,11 @@ module regfile
     assign ram_bank_valid = (core_ram_addr[RamAddrWidth-1:RamRowWidth] < RamBankWidth'(RAM_BANKS));
   end
 
-  assign ctrl.fault_ram_range = (dec.reads_file | dec.dest_file) & target_ram & !ram_bank_valid;
+  assign ctrl.fault_ram_range  = (dec.reads_file | dec.dest_file) & target_ram & !ram_bank_valid;
+  // Even parity over the captured word, in Q4, for the instructions that use
+  // the byte (MOVWF and CLRF only write it; a squashed slot is a NOP). A range
+  // fault reads no RAM and reports itself.
+  assign ctrl.fault_ram_parity = dec.reads_file & target_ram & ram_bank_valid & (^operand_q);
 
   always_comb begin
     unique case (sfr_number)
@@ -89,19 +100,19 @@ module regfile
   end
 
   // The RAM read data is the late arrival: it enters the last mux stage.
-  assign file_value = target_ram ? ram.read_data : sfr_value;
+  assign file_value = target_ram ? ram.read_data[DataWidth-1:0] : sfr_value;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       operand_q <= '0;
     end else if (ctrl.exec_capture) begin
-      operand_q <= file_value;
+      operand_q <= {ram.read_data[DataWidth], file_value};
     end
   end
 
   // The ALU works in Q4 on the held operand; W and STATUS.C are unchanged
   // until the edge ending Q4.
-  assign alu_bus.operand_a = dec.use_literal ? dec.literal : operand_q;
+  assign alu_bus.operand_a = dec.use_literal ? dec.literal : operand_q[DataWidth-1:0];
   assign alu_bus.w         = w_q;
   assign alu_bus.carry_in  = status_q[StatusC];
 
@@ -160,45 +171,79 @@ module regfile
     end
   end
 
-  assign wb.data               = alu_bus.result;
-  assign wb.skip               = alu_bus.skip;
-  assign wb.write_pcl          = dec.dest_file && sfr_space && (sfr_number == SfrPcl);
-  assign wb.write_pch          = dec.dest_file && sfr_space && (sfr_number == SfrPch);
-  assign wb.write_intcon       = dec.dest_file && sfr_space && (sfr_number == SfrIntcon);
-  assign wb.gie_next           = status_next[StatusGie];
-  assign wb.file_write         = dec.dest_file;
-  assign wb.file_is_ram        = target_ram;
-  assign wb.file_addr          = target_ram ? core_ram_addr : RamAddrWidth'(sfr_number);
-  assign wb.file_value         = write_status ? status_next : alu_bus.result;
+  assign wb.data          = alu_bus.result;
+  assign wb.skip          = alu_bus.skip;
+  assign wb.write_pcl     = dec.dest_file && sfr_space && (sfr_number == SfrPcl);
+  assign wb.write_pch     = dec.dest_file && sfr_space && (sfr_number == SfrPch);
+  assign wb.write_intcon  = dec.dest_file && sfr_space && (sfr_number == SfrIntcon);
+  assign wb.gie_next      = status_next[StatusGie];
+  assign wb.file_write    = dec.dest_file;
+  assign wb.file_is_ram   = target_ram;
+  assign wb.file_addr     = target_ram ? core_ram_addr : RamAddrWidth'(sfr_number);
+  assign wb.file_value    = write_status ? status_next : alu_bus.result;
 
-  assign state.w               = w_q;
-  assign state.status          = status_q;
-  assign state.bank            = bank_q;
-  assign state.fsr             = fsr_q;
+  assign state.w          = w_q;
+  assign state.status     = status_q;
+  assign state.bank       = bank_q;
+  assign state.fsr        = fsr_q;
 
   // ---------------------------------------------------------------------------
   // RAM ports: the core reads in Q3 and writes in Q4; the host reads in every
-  // other clock and writes only while halted.
+  // other clock and writes only while halted. The initialization after a
+  // block reset owns the write port and nothing is granted meanwhile.
   // ---------------------------------------------------------------------------
-  assign core_ram_write        = ctrl.commit & dec.dest_file & target_ram;
-  assign host_ram_write        = ram.host_write & ctrl.halted;
+  assign core_ram_write   = ctrl.commit & dec.dest_file & target_ram;
+  assign host_ram_write   = ram.host_write & ctrl.halted & !ctrl.ram_init_busy;
+  assign host_read_grant  = ram.host_read & !ctrl.ram_read_phase & !ctrl.ram_init_busy;
   // The read port follows the phase alone (Q3 of a running core is the
   // core's, even in a clock that a core reset abandons).
-  assign ram.read_addr         = ctrl.ram_read_phase ? core_ram_addr : ram.host_addr;
-  assign ram.write_enable      = core_ram_write | host_ram_write;
-  assign ram.write_addr        = ctrl.halted ? ram.host_addr : core_ram_addr;
-  assign ram.write_data        = ctrl.halted ? ram.host_wdata : alu_bus.result;
-  assign ram.host_rdata        = ram.read_data;
-  assign ram.host_grant        = (ram.host_read & !ctrl.ram_read_phase) | host_ram_write;
-  // Placeholder until the RAM words carry parity.
-  assign ram.host_parity_error = 1'b0;
+  assign ram.read_addr    = ctrl.ram_read_phase ? core_ram_addr : ram.host_addr;
+  assign ram.write_enable = ctrl.ram_init_busy | core_ram_write | host_ram_write;
+
+  always_comb begin
+    if (ctrl.ram_init_busy) begin
+      ram.write_addr = ctrl.ram_init_addr;
+      write_byte     = '0;
+    end else if (ctrl.halted) begin
+      ram.write_addr = ram.host_addr;
+      write_byte     = ram.host_wdata;
+    end else begin
+      ram.write_addr = core_ram_addr;
+      write_byte     = alu_bus.result;
+    end
+  end
+
+  // Every writer stores even parity beside the byte; an armed inversion
+  // applies to the next core or host write, never to the initialization.
+  assign write_parity = (^write_byte) ^ (parity_inject_q & !ctrl.ram_init_busy);
+  assign ram.write_data = {write_parity, write_byte};
+  assign ram.host_rdata = ram.read_data[DataWidth-1:0];
+  assign ram.host_grant = host_read_grant | host_ram_write;
+  assign ram.host_parity_error = host_read_grant & (^ram.read_data);
+
+  // The one-shot arm: set or cleared by its debug register (only while
+  // halted), cleared by the write it inverts; a faulting instruction writes
+  // nothing and leaves it set.
+  assign inject_write = ctrl.reg_write_en & (ctrl.reg_index == DbgRegParityInject);
+
+  always_ff @(posedge clk) begin
+    if (rst || ctrl.core_reset) begin
+      parity_inject_q <= 1'b0;
+    end else if (inject_write) begin
+      parity_inject_q <= ctrl.reg_wdata[0];
+    end else if (core_ram_write || host_ram_write) begin
+      parity_inject_q <= 1'b0;
+    end
+  end
+
+  assign ram.parity_inject = parity_inject_q;
 
   // ---------------------------------------------------------------------------
   // MMIO 22..31: read strobe in Q3, write strobe in Q4
   // ---------------------------------------------------------------------------
-  assign mmio.index            = target_mmio ? MmioIndexWidth'(sfr_number - SfrMmioFirst) : '0;
-  assign mmio.read_strobe      = ctrl.exec_capture & dec.reads_file & target_mmio;
-  assign mmio.write_strobe     = ctrl.commit & dec.dest_file & target_mmio;
-  assign mmio.write_data       = alu_bus.result;
+  assign mmio.index        = target_mmio ? MmioIndexWidth'(sfr_number - SfrMmioFirst) : '0;
+  assign mmio.read_strobe  = ctrl.exec_capture & dec.reads_file & target_mmio;
+  assign mmio.write_strobe = ctrl.commit & dec.dest_file & target_mmio;
+  assign mmio.write_data   = alu_bus.result;
 
 endmodule

@@ -1,6 +1,7 @@
 // run_ctrl: boot strap, halt/run/step/reset from the debug port, the fault
-// latch, and the boundary decision at the edge ending Q4, in order: fault,
-// next PC, interrupt entry, halt.
+// latch, the halt cause, and the boundary decision at the edge ending Q4, in
+// order: fault, next PC, interrupt entry, halt (request, step, breakpoint).
+// Nothing starts before the RAM initialization after a block reset has ended.
 module run_ctrl
   import overseer_pkg::*;
 (
@@ -12,34 +13,29 @@ module run_ctrl
           core_state_if.ctrl state
 );
 
-  // Clocks after reset until the strap has crossed the two-flop synchronizer
-  // of the top (its output is forced to "halt" while reset is asserted).
-  localparam int unsigned BootSettleClocks = 2;
-  localparam int unsigned BootCountWidth = $clog2(BootSettleClocks + 1);
+  logic                      halted_q;
+  logic                      running_q;
+  logic                      halt_pending_q;
+  logic                      step_q;
+  logic                      boot_wait_q;
+  halt_cause_e               halt_cause_q;
+  halt_cause_e               stop_cause;
+  fault_e                    fault_code_q;
+  logic                      faulted_q;
+  logic        [PcWidth-1:0] fault_pc_q;
 
-  logic                        halted_q;
-  logic                        running_q;
-  logic                        halt_pending_q;
-  logic                        step_q;
-  logic                        boot_wait_q;
-  logic   [BootCountWidth-1:0] boot_count_q;
-  fault_e                      fault_code_q;
-  logic                        faulted_q;
-  logic   [       PcWidth-1:0] fault_pc_q;
-
-  logic                        phase_q2;
-  logic                        phase_q3;
-  logic                        phase_q4;
-  logic                        boundary;
-  logic                        fault_any;
-  fault_e                      fault_found;
-  logic                        commit;
-  logic                        halt_at_boundary;
-  logic                        host_start;
-  logic                        boot_settled;
-  logic                        boot_start;
-  logic                        fault_stop;
-  logic                        run_next;
+  logic                      phase_q2;
+  logic                      phase_q3;
+  logic                      phase_q4;
+  logic                      boundary;
+  logic                      fault_any;
+  fault_e                    fault_found;
+  logic                      commit;
+  logic                      halt_at_boundary;
+  logic                      host_start;
+  logic                      boot_start;
+  logic                      fault_stop;
+  logic                      run_next;
 
   assign phase_q2 = (phase_bus.phase == PHASE_Q2);
   assign phase_q3 = (phase_bus.phase == PHASE_Q3);
@@ -52,7 +48,8 @@ module run_ctrl
                    | ctrl.fault_stack_overflow
                    | ctrl.fault_stack_underflow
                    | ctrl.fault_retfie_outside
-                   | ctrl.fault_ram_range;
+                   | ctrl.fault_ram_range
+                   | ctrl.fault_ram_parity;
 
   always_comb begin
     fault_found = FAULT_NONE;
@@ -66,16 +63,21 @@ module run_ctrl
       fault_found = FAULT_RETFIE_OUTSIDE;
     end else if (ctrl.fault_ram_range) begin
       fault_found = FAULT_RAM_RANGE;
+    end else if (ctrl.fault_ram_parity) begin
+      fault_found = FAULT_RAM_PARITY;
     end
   end
 
   assign commit = boundary & !fault_any;
-  assign halt_at_boundary = commit & (ctrl.halt_req | halt_pending_q | step_q);
+  assign halt_at_boundary = commit & (ctrl.halt_req | halt_pending_q | step_q
+                                     | (|ctrl.breakpoint_hit));
 
-  // RUN and STEP are refused while faulted; the strap starts the core once.
-  assign host_start = !faulted_q & (ctrl.run_req | ctrl.step_req);
-  assign boot_settled = boot_wait_q & (boot_count_q == BootCountWidth'(BootSettleClocks));
-  assign boot_start = boot_settled & !boot_halt & !ctrl.halt_req;
+  // RUN and STEP are refused while faulted and ignored during the RAM
+  // initialization. The strap starts the core once, in the clock of the last
+  // initialization write, so that the first fetch is in the clock after it
+  // (the strap has long crossed the synchronizer of the top by then).
+  assign host_start = !faulted_q & !ctrl.ram_init_busy & (ctrl.run_req | ctrl.step_req);
+  assign boot_start = boot_wait_q & ctrl.ram_init_last & !boot_halt & !ctrl.halt_req;
 
   // The core stops at a boundary on a fault, a halt request or a completed
   // step; it starts on RUN, STEP or the settled strap. running = !halted.
@@ -115,16 +117,44 @@ module run_ctrl
     end
   end
 
-  // The boot wait ends at the settled strap or at any host request.
+  // The boot wait ends at the end of the initialization, or earlier at a
+  // core reset or a halt request (both keep the core halted).
   always_ff @(posedge clk) begin
     if (rst) begin
-      boot_wait_q  <= 1'b1;
-      boot_count_q <= '0;
-    end else if (ctrl.reset_req || ctrl.halt_req || ctrl.run_req || ctrl.step_req || boot_settled)
-    begin
+      boot_wait_q <= 1'b1;
+    end else if (ctrl.reset_req || ctrl.halt_req || ctrl.ram_init_last) begin
       boot_wait_q <= 1'b0;
+    end
+  end
+
+  // Why the core stops at a boundary that commits, in the order of the
+  // specification: breakpoint 0, breakpoint 1, HALT request, step complete.
+  always_comb begin
+    if (ctrl.breakpoint_hit[0]) begin
+      stop_cause = HALT_CAUSE_BREAK0;
+    end else if (ctrl.breakpoint_hit[1]) begin
+      stop_cause = HALT_CAUSE_BREAK1;
+    end else if (ctrl.halt_req || halt_pending_q) begin
+      stop_cause = HALT_CAUSE_HALT;
+    end else begin
+      stop_cause = HALT_CAUSE_STEP;
+    end
+  end
+
+  // The strap is forced to "halt" while the block reset is asserted; during
+  // the boot wait the cause follows the synchronized strap, so it is BOOT or
+  // NONE when the initialization ends. It changes only when the core stops.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      halt_cause_q <= HALT_CAUSE_BOOT;
+    end else if (ctrl.reset_req) begin
+      halt_cause_q <= HALT_CAUSE_RESET;
+    end else if (fault_stop) begin
+      halt_cause_q <= HALT_CAUSE_FAULT;
+    end else if (halt_at_boundary) begin
+      halt_cause_q <= stop_cause;
     end else if (boot_wait_q) begin
-      boot_count_q <= boot_count_q + 1'b1;
+      halt_cause_q <= boot_halt ? HALT_CAUSE_BOOT : HALT_CAUSE_NONE;
     end
   end
 
@@ -150,8 +180,7 @@ module run_ctrl
   assign ctrl.faulted          = faulted_q;
   assign ctrl.fault_code       = fault_code_q;
   assign ctrl.fault_pc         = fault_pc_q;
-  // Placeholder until the halt-cause register lands.
-  assign ctrl.halt_cause       = HALT_CAUSE_NONE;
+  assign ctrl.halt_cause       = halt_cause_q;
   assign ctrl.fetch_capture    = running_q & phase_q2 & !ctrl.reset_req;
   assign ctrl.exec_capture     = running_q & phase_q3 & !ctrl.reset_req;
   assign ctrl.ram_read_phase   = running_q & phase_q3;

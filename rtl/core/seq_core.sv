@@ -76,6 +76,14 @@ module seq_core
       .wb   (wb_bus.irq)
   );
 
+  ram_init #(
+      .RAM_BANKS(RAM_BANKS)
+  ) u_ram_init (
+      .clk (clk),
+      .rst (rst),
+      .ctrl(ctrl_bus.init)
+  );
+
   run_ctrl u_run_ctrl (
       .clk      (clk),
       .rst      (rst),
@@ -86,9 +94,10 @@ module seq_core
   );
 
   // Data RAM: physical address {bank[3:0], row[6:0]}; banks at or above
-  // RAM_BANKS are caught as range faults before they reach the array.
+  // RAM_BANKS are caught as range faults before they reach the array. Words
+  // are {parity, byte}, even parity in bit 8.
   ram_1r1w_flop #(
-      .WIDTH     (DataWidth),
+      .WIDTH     (RamWordWidth),
       .DEPTH     (RAM_BANKS * RamBankRows),
       .ADDR_WIDTH(RamAddrWidth)
   ) u_data_ram (
