@@ -6,3 +6,5 @@ rtl/host/check/prog_mem_port_checker.sv
 rtl/host/check/host_binds_frame.sv
 rtl/host/check/cmd_exec_checker.sv
 rtl/host/check/host_binds_cmd.sv
+rtl/host/check/host_init_checker.sv
+rtl/host/check/host_binds_top.sv

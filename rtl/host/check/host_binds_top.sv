@@ -1,0 +1,17 @@
+// host_binds_top: attaches host_init_checker to the sequencer top. The
+// initialization status is taken from the core by its hierarchical path, so
+// that no port exists for the checker alone.
+bind overseer_seq_top host_init_checker #(
+    .RAM_BANKS(RAM_BANKS),
+    .BAUD_DIV (BAUD_DIV)
+) u_host_init_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .ram_init_busy(u_core.ctrl_bus.ram_init_busy),
+    .cmd_valid    (host_command.valid),
+    .cmd_error    (host_command.error),
+    .run_req      (dbg.run_req),
+    .step_req     (dbg.step_req),
+    .reg_write    (dbg.reg_write),
+    .ram_write    (dbg.ram_write)
+);
