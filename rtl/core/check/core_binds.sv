@@ -125,19 +125,20 @@ bind irq_ctrl irq_ctrl_checker u_irq_ctrl_checker (
 );
 
 bind run_ctrl run_ctrl_checker u_run_ctrl_checker (
-    .clk       (clk),
-    .rst       (rst),
-    .halt_req  (ctrl.halt_req),
-    .run_req   (ctrl.run_req),
-    .step_req  (ctrl.step_req),
-    .reset_req (ctrl.reset_req),
-    .running   (running_q),
-    .halted    (halted_q),
-    .faulted   (faulted_q),
-    .fault_code(fault_code_q),
-    .fault_pc  (fault_pc_q),
-    .boundary  (boundary),
-    .boot_wait (boot_wait_q)
+    .clk          (clk),
+    .rst          (rst),
+    .halt_req     (ctrl.halt_req),
+    .run_req      (ctrl.run_req),
+    .step_req     (ctrl.step_req),
+    .reset_req    (ctrl.reset_req),
+    .running      (running_q),
+    .halted       (halted_q),
+    .faulted      (faulted_q),
+    .fault_code   (fault_code_q),
+    .fault_pc     (fault_pc_q),
+    .boundary     (boundary),
+    .boot_wait    (boot_wait_q),
+    .ram_init_busy(ctrl.ram_init_busy)
 );
 
 // core_ports is combinational: its checker samples it from the core's clock.
@@ -198,4 +199,73 @@ bind seq_core seq_core_checker u_seq_core_checker (
     .obs_sp            (obs_sp),
     .obs_int_en        (obs_int_en),
     .obs_intreg        (obs_intreg)
+);
+
+bind seq_core ram_init_checker #(
+    .RAM_BANKS(RAM_BANKS)
+) u_ram_init_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .init_busy        (ctrl_bus.ram_init_busy),
+    .init_addr        (ctrl_bus.ram_init_addr),
+    .write_enable     (ram_bus.write_enable),
+    .core_write       (u_regfile.core_ram_write),
+    .host_write       (u_regfile.host_ram_write),
+    .write_addr       (ram_bus.write_addr),
+    .write_data       (ram_bus.write_data),
+    .storage          (u_data_ram.storage),
+    .host_grant       (ram_bus.host_grant),
+    .halted           (ctrl_bus.halted),
+    .running          (ctrl_bus.running),
+    .boot_halt        (boot_halt),
+    .halt_req         (ctrl_bus.halt_req),
+    .reset_req        (ctrl_bus.reset_req),
+    .fetch_read_enable(fetch.read_enable),
+    .fetch_addr       (fetch.addr),
+    .halt_cause       (ctrl_bus.halt_cause)
+);
+
+bind seq_core ram_parity_checker #(
+    .RAM_BANKS(RAM_BANKS)
+) u_ram_parity_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .init_busy        (ctrl_bus.ram_init_busy),
+    .write_enable     (ram_bus.write_enable),
+    .write_addr       (ram_bus.write_addr),
+    .write_data       (ram_bus.write_data),
+    .read_addr        (ram_bus.read_addr),
+    .read_data        (ram_bus.read_data),
+    .parity_inject    (ram_bus.parity_inject),
+    .reg_write_en     (ctrl_bus.reg_write_en),
+    .reg_index        (ctrl_bus.reg_index),
+    .core_reset       (ctrl_bus.core_reset),
+    .ram_read_phase   (ctrl_bus.ram_read_phase),
+    .boundary         (ctrl_bus.boundary),
+    .fault_ram_parity (ctrl_bus.fault_ram_parity),
+    .insn_op          (u_decoder.insn_q[13:8]),
+    .insn_select      (u_decoder.insn_q[3:0]),
+    .bank             (state_bus.bank),
+    .core_ram_bank    (u_regfile.core_ram_addr[10:7]),
+    .host_read        (ram_bus.host_read),
+    .host_grant       (ram_bus.host_grant),
+    .host_parity_error(ram_bus.host_parity_error)
+);
+
+bind seq_core breakpoint_checker u_breakpoint_checker (
+    .clk       (clk),
+    .rst       (rst),
+    .init_busy (ctrl_bus.ram_init_busy),
+    .running   (ctrl_bus.running),
+    .halted    (ctrl_bus.halted),
+    .faulted   (ctrl_bus.faulted),
+    .boundary  (ctrl_bus.boundary),
+    .squash    (ctrl_bus.squash),
+    .halt_req  (ctrl_bus.halt_req),
+    .step_req  (ctrl_bus.step_req),
+    .reset_req (ctrl_bus.reset_req),
+    .pc        (state_bus.pc),
+    .bp_addr   (state_bus.bp_addr),
+    .bp_enable (state_bus.bp_enable),
+    .halt_cause(ctrl_bus.halt_cause)
 );

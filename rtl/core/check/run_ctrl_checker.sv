@@ -1,7 +1,8 @@
 // run_ctrl_checker: halted and running complementary, faulted implies halted,
 // the fault latch holds until a core reset, the run state changes only at a
 // boundary, a start or a reset, a step takes one instruction, and a halt
-// request is served within 4 clocks.
+// request is served within 4 clocks; RUN and STEP are ignored during the RAM
+// initialization.
 module run_ctrl_checker
   import overseer_pkg::*;
 (
@@ -17,7 +18,8 @@ module run_ctrl_checker
     input logic [FaultCodeWidth-1:0] fault_code,
     input logic [       PcWidth-1:0] fault_pc,
     input logic                      boundary,
-    input logic                      boot_wait
+    input logic                      boot_wait,
+    input logic                      ram_init_busy
 );
 
   // Random initial state: the first clock edge can come before the
@@ -93,13 +95,17 @@ module run_ctrl_checker
   ))
   else $error("run_ctrl: halted fell without a request");
 
+  a_init_ignores_start :
+  assert property (@(posedge clk) disable iff (checks_off) ram_init_busy |-> halted)
+  else $error("run_ctrl: the core started before the RAM initialization ended");
+
   a_reset_halts :
   assert property (@(posedge clk) disable iff (checks_off) reset_req |=> halted && !faulted)
   else $error("run_ctrl: a core reset did not leave the core halted and unfaulted");
 
   a_step_one_instruction :
   assert property (@(posedge clk) disable iff (checks_off || reset_req)
-      halted && !faulted && step_req && !run_req |=> running [*4] ##1 halted)
+      halted && !faulted && !ram_init_busy && step_req && !run_req |=> running [*4] ##1 halted)
   else $error("run_ctrl: a step did not run exactly one instruction");
 
   a_halt_latency :
