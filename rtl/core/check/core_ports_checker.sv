@@ -4,31 +4,34 @@
 module core_ports_checker
   import overseer_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst,
-    input logic [   DbgRegCount-1:0][DataWidth-1:0] reg_view,
-    input logic [     DataWidth-1:0]                w,
-    input logic [     DataWidth-1:0]                status,
-    input logic [     BankWidth-1:0]                bank,
-    input logic [     DataWidth-1:0]                fsr,
-    input logic [     DataWidth-1:0]                intcon,
-    input logic [       PcWidth-1:0]                pc,
-    input logic [ StackPtrWidth-1:0]                sp,
-    input logic [       PcWidth-1:0]                intreg,
-    input logic                                     int_en,
-    input logic [    StackDepth-1:0][  PcWidth-1:0] stack,
-    input logic [FaultCodeWidth-1:0]                fault_code,
-    input logic [       PcWidth-1:0]                fault_pc,
-    input logic [HaltCauseWidth-1:0]                halt_cause,
-    input logic [HaltCauseWidth-1:0]                port_halt_cause,
-    input logic                                     core_running,
-    input logic                                     core_halted,
-    input logic                                     core_faulted,
-    input logic                                     port_running,
-    input logic                                     port_halted,
-    input logic                                     port_faulted,
-    input logic [       PcWidth-1:0]                port_pc,
-    input logic                                     port_in_interrupt
+    input logic                                      clk,
+    input logic                                      rst,
+    input logic [    DbgRegCount-1:0][DataWidth-1:0] reg_view,
+    input logic [      DataWidth-1:0]                w,
+    input logic [      DataWidth-1:0]                status,
+    input logic [      BankWidth-1:0]                bank,
+    input logic [      DataWidth-1:0]                fsr,
+    input logic [      DataWidth-1:0]                intcon,
+    input logic [        PcWidth-1:0]                pc,
+    input logic [  StackPtrWidth-1:0]                sp,
+    input logic [        PcWidth-1:0]                intreg,
+    input logic                                      int_en,
+    input logic [     StackDepth-1:0][  PcWidth-1:0] stack,
+    input logic [ FaultCodeWidth-1:0]                fault_code,
+    input logic [        PcWidth-1:0]                fault_pc,
+    input logic [ HaltCauseWidth-1:0]                halt_cause,
+    input logic                                      parity_inject,
+    input logic [BreakpointCount-1:0][  PcWidth-1:0] bp_addr,
+    input logic [BreakpointCount-1:0]                bp_enable,
+    input logic [ HaltCauseWidth-1:0]                port_halt_cause,
+    input logic                                      core_running,
+    input logic                                      core_halted,
+    input logic                                      core_faulted,
+    input logic                                      port_running,
+    input logic                                      port_halted,
+    input logic                                      port_faulted,
+    input logic [        PcWidth-1:0]                port_pc,
+    input logic                                      port_in_interrupt
 );
 
   // Random initial state: the first clock edge can come before the
@@ -48,22 +51,28 @@ module core_ports_checker
       return (index % 2 == 0) ? entry[PcLowWidth-1:0] : DataWidth'(entry >> PcLowWidth);
     end
     case (index)
-      32'(DbgRegW):         return w;
-      32'(DbgRegStatus):    return status;
-      32'(DbgRegBank):      return DataWidth'(bank);
-      32'(DbgRegFsr):       return fsr;
-      32'(DbgRegIntcon):    return intcon;
-      32'(DbgRegPcl):       return pc[PcLowWidth-1:0];
-      32'(DbgRegPch):       return DataWidth'(pc >> PcLowWidth);
-      32'(DbgRegSp):        return DataWidth'(sp);
-      32'(DbgRegIntRegL):   return intreg[PcLowWidth-1:0];
-      32'(DbgRegIntRegH):   return DataWidth'(intreg >> PcLowWidth);
-      32'(DbgRegIntEn):     return DataWidth'(int_en);
-      32'(DbgRegFaultCode): return DataWidth'(fault_code);
-      32'(DbgRegFaultPcL):  return fault_pc[PcLowWidth-1:0];
-      32'(DbgRegFaultPcH):  return DataWidth'(fault_pc >> PcLowWidth);
-      32'(DbgRegHaltCause): return DataWidth'(halt_cause);
-      default:              return '0;
+      32'(DbgRegW):            return w;
+      32'(DbgRegStatus):       return status;
+      32'(DbgRegBank):         return DataWidth'(bank);
+      32'(DbgRegFsr):          return fsr;
+      32'(DbgRegIntcon):       return intcon;
+      32'(DbgRegPcl):          return pc[PcLowWidth-1:0];
+      32'(DbgRegPch):          return DataWidth'(pc >> PcLowWidth);
+      32'(DbgRegSp):           return DataWidth'(sp);
+      32'(DbgRegIntRegL):      return intreg[PcLowWidth-1:0];
+      32'(DbgRegIntRegH):      return DataWidth'(intreg >> PcLowWidth);
+      32'(DbgRegIntEn):        return DataWidth'(int_en);
+      32'(DbgRegFaultCode):    return DataWidth'(fault_code);
+      32'(DbgRegFaultPcL):     return fault_pc[PcLowWidth-1:0];
+      32'(DbgRegFaultPcH):     return DataWidth'(fault_pc >> PcLowWidth);
+      32'(DbgRegHaltCause):    return DataWidth'(halt_cause);
+      32'(DbgRegParityInject): return DataWidth'(parity_inject);
+      32'(DbgRegBp0L):         return bp_addr[0][PcLowWidth-1:0];
+      32'(DbgRegBp0H):         return DataWidth'(bp_addr[0] >> PcLowWidth);
+      32'(DbgRegBp1L):         return bp_addr[1][PcLowWidth-1:0];
+      32'(DbgRegBp1H):         return DataWidth'(bp_addr[1] >> PcLowWidth);
+      32'(DbgRegBpEnable):     return DataWidth'(bp_enable);
+      default:                 return '0;
     endcase
   endfunction
 

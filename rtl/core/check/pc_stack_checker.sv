@@ -1,6 +1,7 @@
 // pc_stack_checker: SP stays 0..8, no push into a full or pop from an empty
 // stack commits, PC and SP change only at a commit, a debug write or a reset,
-// and the PC after a boundary follows the next-PC, skip and entry rules.
+// the stack entries are zero after a block or core reset, and the PC after a
+// boundary follows the next-PC, skip and entry rules.
 module pc_stack_checker
   import overseer_pkg::*;
 (
@@ -38,6 +39,15 @@ module pc_stack_checker
   a_sp_range :
   assert property (@(posedge clk) disable iff (checks_off) 32'(sp) <= StackDepth)
   else $error("pc_stack: SP %0d above 8", sp);
+
+  // The reset clock itself is outside the checks; the clock after it is not.
+  logic reset_prev_q;
+
+  always_ff @(posedge clk) reset_prev_q <= rst || core_reset;
+
+  a_stack_reset :
+  assert property (@(posedge clk) disable iff (checks_off) reset_prev_q |-> (stack == '0))
+  else $error("pc_stack: stack entries not zero after a reset");
 
   a_no_push_when_full :
   assert property (@(posedge clk) disable iff (checks_off) commit && push |-> (32'(sp) < StackDepth))
