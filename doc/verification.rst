@@ -381,3 +381,12 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
        receiver unit tests place edges half a tick before a tick only
      - this specification gives no target for the combination; other edge
        phases come only from the random glitch benches
+   * - ``frame_rx``'s answer ``NakBusy`` to a frame whose payload byte came
+       while ``cmd_exec`` held the payload buffer is reached by no test
+     - at every legal ``BAUD_DIV`` the next payload byte comes thousands of
+       clocks after the hold ends; only the bound assertions watch the path
+   * - at ``BAUD_DIV`` = 4 with ``RAM_BANKS`` = 15 or 16 a line-error NAK can
+       be answered before the RAM initialization ends
+     - a framing error or break in the first character after reset reaches its
+       NAK in 475 ticks; it has no effect on the core or the RAM, and the
+       checker's no-descriptor assertion is left out for those two pairs
