@@ -381,3 +381,9 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
        receiver unit tests place edges half a tick before a tick only
      - this specification gives no target for the combination; other edge
        phases come only from the random glitch benches
+   * - the breakpoint compare and the RAM parity check lengthen the boundary
+       paths (next PC, its increment, an 11-bit compare, the halt decision,
+       then PC and the run state; and the 9-input XOR of the operand
+       register into the fault decision and every write enable); they have
+       not been timed yet
+     - ``make pnr`` has not run on the design with these additions
