@@ -15,8 +15,9 @@ from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge, Timer, Val
 # The model lives in tests/model; the runner's environment does not always carry tests/.
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model.assembler import assemble_with_symbols
-from model.isa_model import (BANK_ROWS, PC_MASK, SFR_MMIO_FIRST, SFR_PCH,
-                             IsaModel, decode, disassemble)
+from model.isa_model import (BANK_ROWS, HALT_CAUSE_NAMES, HALT_CAUSE_STEP, PC_MASK,
+                             RAM_WORD_WIDTH, SFR_MMIO_FIRST, SFR_PCH, IsaModel,
+                             decode, disassemble, ram_word)
 
 CLOCK_PS = 27126
 HALF_CLOCK_PS = CLOCK_PS // 2
@@ -28,9 +29,12 @@ UNUSED_WORD = 0x3BFF
 MMIO_COUNT = 10
 IRQ_PINS = 4
 RESET_CLOCKS = 6
-# Clocks from the release of rst_n to the first fetch allowed: 2 for the reset synchronizer,
-# 2 for the strap synchronizer, 4 for the strap decision, and margin.
-FIRST_FETCH_LIMIT = 16
+# The reset synchronizer releases the block reset at the second rising edge after rst_n
+# rises; the RAM initialization then takes RAM_BANKS x 128 clocks, and with the strap at 0
+# the first fetch is in the clock right after it (Initialization after reset).
+RESET_SYNC_EDGES = 2
+# Clocks a halted core (strap 1) is watched after the initialization for a stray fetch.
+BOOT_HALT_WATCH = 16
 
 # Clock counts of every slot timed in this simulation, by class.
 TIMING_BY_CLASS = {}
@@ -91,8 +95,9 @@ class CoreBench:
         self.core = dut.u_top.u_core
         self.dbg = dut.u_top.dbg
         self.storage = self.core.u_data_ram.storage
-        self.ram_bytes = len(self.storage) // 8
+        self.ram_bytes = len(self.storage) // RAM_WORD_WIDTH
         self.ram_banks = self.ram_bytes // BANK_ROWS
+        self.init_clocks = self.ram_bytes  # one RAM byte a clock
         self.irq_level = 0
         self.log = dut._log
         self.origin_ps = None  # edge starting model clock 0 (the first Q1 after reset)
@@ -171,15 +176,33 @@ class CoreBench:
             await Timer(target - now, unit="ps")
 
     # -- RAM -----------------------------------------------------------------------------------
-    def read_ram(self):
+    def read_ram_words(self):
+        """Every 9-bit RAM word {parity, byte}."""
         value = self.storage.value.to_unsigned()
-        return bytearray((value >> (8 * index)) & 0xFF for index in range(self.ram_bytes))
+        mask = (1 << RAM_WORD_WIDTH) - 1
+        return [(value >> (RAM_WORD_WIDTH * index)) & mask for index in range(self.ram_bytes)]
 
-    def write_ram(self, content):
+    def read_ram(self):
+        return bytearray(word & 0xFF for word in self.read_ram_words())
+
+    def bad_parity_addresses(self):
+        return {address for address, word in enumerate(self.read_ram_words())
+                if word != ram_word(word & 0xFF)}
+
+    def write_ram(self, content, bad_parity=()):
+        """Deposit a RAM image with good parity (inverted at the addresses in bad_parity)."""
         packed = 0
         for index, byte in enumerate(content):
-            packed |= (byte & 0xFF) << (8 * index)
+            packed |= ram_word(byte, index in bad_parity) << (RAM_WORD_WIDTH * index)
         self.storage.value = packed
+
+    def check_ram_initialized(self, where):
+        """Every RAM word as the initialization leaves it: byte 0, parity 0."""
+        words = self.read_ram_words()
+        wrong = [f"{address:#05x}: {word:#05x}" for address, word in enumerate(words) if word]
+        if wrong:
+            raise CoreMismatch(f"{where}: {len(wrong)} RAM words not zero after the "
+                               f"initialization: {wrong[:8]}")
 
     # -- reset and program ---------------------------------------------------------------------
     async def enter_reset(self):
@@ -195,16 +218,17 @@ class CoreBench:
             memory[address].value = word
 
     async def reset_with_program(self, image, ram=None, boot_halt=0):
-        """Block reset with the program (and RAM when given) preloaded; returns a model with
-        the RAM as the design holds it (RAM is not reset). With boot_halt = 0 the core runs:
-        the first fetch sets the clock grid (model clock 0)."""
+        """Block reset with the program preloaded; returns the model. The RAM initialization
+        clears every byte, and the first fetch (strap 0) must come in the clock right after
+        it; the RAM image, when given, is deposited once the initialization is over (in the
+        first fetch clock, before the first Q3 read), and the model takes the same image.
+        With boot_halt = 0 the core runs: the first fetch sets the clock grid (model clock
+        0)."""
         await self.enter_reset()
         self.load_program(image)
-        if ram is not None:
-            self.write_ram(ram)
         self.dut.boot_halt.value = boot_halt
         await FallingEdge(self.dut.clk)
-        model = IsaModel(ram_banks=self.ram_banks, program=image, ram=self.read_ram())
+        model = IsaModel(ram_banks=self.ram_banks, program=image)
         self.origin_ps = None
         self.fetch_ps.clear()
         self.fetch_addr.clear()
@@ -216,22 +240,43 @@ class CoreBench:
         self.expected_writes = []
         self.dut.rst_n.value = 1
         release_ps = get_sim_time("ps")
+        # Rising edge that starts clock D = RAM_BANKS x 128 after the block reset's release.
+        first_fetch_edge = RESET_SYNC_EDGES + self.init_clocks
+        first_fetch_ps = release_ps + (first_fetch_edge - 0.5) * CLOCK_PS
         if boot_halt:
-            model.halted = True
-            await self.clocks(FIRST_FETCH_LIMIT)
+            model.block_reset(boot_halt=True)
+            await Timer(int(first_fetch_ps - release_ps) + BOOT_HALT_WATCH * CLOCK_PS,
+                        unit="ps")
             await ReadOnly()
             if self.fetch_ps or not self.dut.core_halted.value:
                 raise CoreMismatch("boot strap 1: the core did not stay halted")
+            self.check_ram_initialized("boot strap 1")
+            await FallingEdge(self.dut.clk)
+            if ram is not None:
+                self.write_ram(ram)
             # Model clock 0 is set to the next rising edge; requests are placed from there.
             await RisingEdge(self.dut.clk)
             self.origin_ps = get_sim_time("ps")
         else:
-            await First(RisingEdge(self.dut.rom_re), Timer(FIRST_FETCH_LIMIT * CLOCK_PS, unit="ps"))
+            # Watch from the clock before the first fetch is due: no fetch before it.
+            await Timer(int(first_fetch_ps - release_ps) - CLOCK_PS, unit="ps")
+            if self.fetch_ps:
+                raise CoreMismatch(f"fetch before the end of the RAM initialization, "
+                                   f"{self.fetch_ps[0] - release_ps} ps after rst_n rose")
+            await First(RisingEdge(self.dut.rom_re), Timer(2 * CLOCK_PS, unit="ps"))
             await ReadOnly()
-            if not self.dut.rom_re.value:
-                raise CoreMismatch(f"no fetch within {FIRST_FETCH_LIMIT} clocks of reset")
+            if not self.dut.rom_re.value or get_sim_time("ps") != first_fetch_ps:
+                raise CoreMismatch(f"first fetch not at rising edge {first_fetch_edge} after "
+                                   f"rst_n rose (RAM_BANKS x 128 = {self.init_clocks} clocks of "
+                                   f"initialization); rom_re = {self.dut.rom_re.value} at "
+                                   f"{get_sim_time('ps') - release_ps} ps")
             self.origin_ps = get_sim_time("ps")
-            self.log.debug("first fetch %d ps after reset release", self.origin_ps - release_ps)
+            self.check_ram_initialized("first fetch")
+            if ram is not None:
+                await FallingEdge(self.dut.clk)
+                self.write_ram(ram)
+        if ram is not None:
+            model.ram = bytearray(ram)
         return model
 
     def set_irq(self, level):
@@ -315,6 +360,10 @@ class CoreBench:
         if model.faulted and int(self.dbg.fault_pc.value) != model.fault_pc:
             raise CoreMismatch(f"{where}: fault PC {int(self.dbg.fault_pc.value):#05x}, "
                                f"model {model.fault_pc:#05x}")
+        halt_cause = int(self.dbg.halt_cause.value)
+        if halt_cause != model.halt_cause:
+            raise CoreMismatch(f"{where}: halt cause {HALT_CAUSE_NAMES.get(halt_cause)}, "
+                               f"model {HALT_CAUSE_NAMES[model.halt_cause]}")
 
     def compare_final_state(self, model, where):
         ram = self.read_ram()
@@ -322,6 +371,10 @@ class CoreBench:
                  for address in range(self.ram_bytes) if ram[address] != model.ram[address]]
         if wrong:
             raise CoreMismatch(f"{where}: {len(wrong)} RAM bytes differ: {wrong[:8]}")
+        bad_parity = self.bad_parity_addresses()
+        if bad_parity != model.ram_bad_parity:
+            raise CoreMismatch(f"{where}: RAM words with bad parity {sorted(bad_parity)}, "
+                               f"model {sorted(model.ram_bad_parity)}")
         mmio = int(self.dut.mmio_value.value)
         for index, expected in enumerate(model.mmio):
             actual = (mmio >> (8 * index)) & 0xFF
@@ -369,7 +422,7 @@ class CoreBench:
             elif request is not None:
                 pending_halts.remove(request)
             if single_step and not model.halted:
-                model.halt()
+                model.halt(HALT_CAUSE_STEP)
             if slot.kind == "retire":
                 await self._expect_retire(slot, model, where)
                 retires += 1

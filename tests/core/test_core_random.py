@@ -1,7 +1,7 @@
 """Random instruction streams on fixed seeds, compared with the model slot by slot (fetch,
 retire PC, W, STATUS and the other registers, the written location) and at the end (all RAM
-through u_data_ram.storage, MMIO, run state); random initial RAM; streams that end in a fault
-of each kind; block reset in operation."""
+through u_data_ram.storage, MMIO, run state); random RAM deposited after the initialization;
+streams that end in a fault of each kind; block reset in operation."""
 
 import random
 
@@ -24,9 +24,9 @@ def random_ram(rng, size):
 
 @cocotb.test()
 async def test_random_streams(dut):
-    """The first stream starts from the RAM content of the simulator's random initial state,
-    the others from freshly randomised RAM. Every other stream ends in a fault, the kinds in
-    turn."""
+    """The first stream starts from the RAM as the initialization leaves it (all zero, from
+    the simulator's random initial state), the others from freshly randomised RAM deposited
+    after the initialization. Every other stream ends in a fault, the kinds in turn."""
     rng = random.Random(0xC0DE)
     bench = CoreBench(dut)
     await bench.start()
@@ -35,7 +35,7 @@ async def test_random_streams(dut):
     faults = []
     for stream in range(STREAM_COUNT):
         await bench.enter_reset()
-        ram = bench.read_ram() if stream == 0 else random_ram(rng, bench.ram_bytes)
+        ram = bytes(bench.ram_bytes) if stream == 0 else random_ram(rng, bench.ram_bytes)
         end_fault = kinds[(stream // 2) % len(kinds)] if stream % 2 else None
         image, slots = generate(rng, ram, bench.ram_banks, STREAM_LENGTH, end_fault)
         model = await bench.reset_with_program(image, ram=None if stream == 0 else ram)

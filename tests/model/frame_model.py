@@ -1,5 +1,6 @@
 """Frame model of the overseer-seq maintenance port: request/response framing, CRC,
-and the expected response and effect of every command on a model of the block state.
+and the expected response and effect of every command on a model of the block state
+(RAM initialization and parity, breakpoints and halt cause included).
 Written from the specification's frame protocol; constants come from the shared package.
 """
 
@@ -47,6 +48,7 @@ STATUS_NAMES = {
     value: name for name, value in PKG.items() if name.startswith("Nak") or name == "StatusAck"
 }
 READ_COMMANDS = {CmdInfo, CmdStatus, CmdRegRead, CmdProgRead, CmdMmioRead}
+DBG_REG_LAST = 0x24  # the specification's DbgRegLast, the last debug register index
 PROG_WORDS = 2048
 WORD_MAX = 0x3FFF
 
@@ -177,6 +179,9 @@ REGISTER_LIMIT = {
     DbgRegIntcon: 0xFF, DbgRegPcl: 0xFF, DbgRegPch: 0x07, DbgRegSp: StackDepth,
     DbgRegIntRegL: 0xFF, DbgRegIntRegH: 0x07, DbgRegIntEn: 1,
     DbgRegFaultCode: None, DbgRegFaultPcL: None, DbgRegFaultPcH: None,
+    DbgRegHaltCause: None, DbgRegParityInject: 1,
+    DbgRegBp0L: 0xFF, DbgRegBp0H: 0x07, DbgRegBp1L: 0xFF, DbgRegBp1H: 0x07,
+    DbgRegBpEnable: (1 << BreakpointCount) - 1,
 }
 for _entry in range(StackDepth):
     REGISTER_LIMIT[DbgRegStackFirst + 2 * _entry] = 0xFF
@@ -196,45 +201,49 @@ class CoreState:
     int_en: int = 1
     fault_code: int = FAULT_NONE
     fault_pc: int = 0
-    # Stack entries are not reset; unknown until written
-    stack_low: list = field(default_factory=lambda: [None] * StackDepth)
-    stack_high: list = field(default_factory=lambda: [None] * StackDepth)
+    halt_cause: int = HALT_CAUSE_RESET
+    breakpoints: list = field(default_factory=lambda: [0] * BreakpointCount)
+    breakpoint_enable: int = 0
+    parity_inject: int = 0
+    # Stack entries reset to 0 at a block and a core reset
+    stack_low: list = field(default_factory=lambda: [0] * StackDepth)
+    stack_high: list = field(default_factory=lambda: [0] * StackDepth)
 
 
 class BlockModel:
     """State of the block as the host sees it, and the expected response of each frame.
 
-    Unknown values (RAM and stack before they are written) are None. STEP executes any
-    instruction through the ISA model (tests/model/isa_model.py); RUN and HALT are
-    modelled for programs that settle in a jump to itself or in a fault, since the
-    instruction at which a running core halts depends on timing."""
+    Unknown values (program words before they are loaded, RAM bytes a test deposits) are
+    None. STEP executes any instruction through the ISA model (tests/model/isa_model.py);
+    RUN and HALT are modelled for programs that settle in a jump to itself, a breakpoint or
+    a fault, since the instruction at which a running core halts depends on timing. With
+    the strap at 0 the core runs from 0x000 after the reset: the program must settle."""
 
     def __init__(self, ram_banks=2, boot_halt=True):
         self.ram_banks = ram_banks
         self.boot_halt = boot_halt
-        self.ram = [None] * (ram_banks * RamBankRows)
         self.prog = [None] * PROG_WORDS
-        self.mmio = [0] * MmioCount
         self.core = CoreState()
         self.pin_reset()
 
     # --- resets -------------------------------------------------------------
     def pin_reset(self):
-        """Block reset: core registers and MMIO to their reset values, the last frame
-        forgotten; RAM, program memory and the stack entries are not reset."""
+        """Block reset: the RAM initialization (every byte 0, good parity), core registers,
+        stack entries and MMIO to their reset values, the last frame forgotten; the program
+        memory keeps its words. The halt cause tells the strap."""
         self.core_reset()
+        self.ram = [0] * (self.ram_banks * RamBankRows)
+        self.ram_bad_parity = set()  # addresses stored with inverted parity
         self.mmio = [0] * MmioCount
         self.last_ack = None  # (seq, crc, Response) of the last frame executed with ACK
         self.halted = self.boot_halt
-        if not self.boot_halt:
-            raise ModelLimit("a core running from reset is not modelled")
+        self.core.halt_cause = HALT_CAUSE_BOOT if self.boot_halt else HALT_CAUSE_NONE
 
     def core_reset(self):
-        """RESET_CORE: every architectural register to its reset value, the fault cleared,
-        the core halted. The stack entries are not reset: they keep their contents."""
-        stack_low = list(self.core.stack_low)
-        stack_high = list(self.core.stack_high)
-        self.core = CoreState(stack_low=stack_low, stack_high=stack_high)
+        """RESET_CORE: every architectural register, the stack entries, the breakpoints and
+        the parity arm to their reset values, the fault cleared, the core halted with cause
+        reset. RAM, program memory and MMIO keep their contents."""
+        self.core = CoreState()
         self.halted = True
 
     # --- state views --------------------------------------------------------
@@ -254,7 +263,7 @@ class BlockModel:
         if address < self.ram_size():
             return True
         index = address - DbgRegBase
-        return 0 <= index < 32 and index in REGISTER_LIMIT
+        return 0 <= index <= DBG_REG_LAST and index in REGISTER_LIMIT
 
     def read_debug(self, address):
         """The value REG_READ returns at a valid debug address (None if unknown)."""
@@ -262,7 +271,7 @@ class BlockModel:
             return self.ram[address]
         core = self.core
         index = address - DbgRegBase
-        if index >= DbgRegStackFirst:
+        if DbgRegStackFirst <= index <= DbgRegStackLast:
             entry = (index - DbgRegStackFirst) // 2
             return core.stack_low[entry] if index % 2 == 0 else core.stack_high[entry]
         return {
@@ -271,16 +280,39 @@ class BlockModel:
             DbgRegPch: core.pc >> 8, DbgRegSp: core.sp, DbgRegIntRegL: core.intreg & 0xFF,
             DbgRegIntRegH: core.intreg >> 8, DbgRegIntEn: core.int_en,
             DbgRegFaultCode: core.fault_code, DbgRegFaultPcL: core.fault_pc & 0xFF,
-            DbgRegFaultPcH: core.fault_pc >> 8,
+            DbgRegFaultPcH: core.fault_pc >> 8, DbgRegHaltCause: core.halt_cause,
+            DbgRegParityInject: core.parity_inject,
+            DbgRegBp0L: core.breakpoints[0] & 0xFF, DbgRegBp0H: core.breakpoints[0] >> 8,
+            DbgRegBp1L: core.breakpoints[1] & 0xFF, DbgRegBp1H: core.breakpoints[1] >> 8,
+            DbgRegBpEnable: core.breakpoint_enable,
         }[index]
 
     def write_debug(self, address, data):
-        if address < self.ram_size():
-            self.ram[address] = data
-            return
         core = self.core
+        if address < self.ram_size():
+            # A host RAM write stores good parity, or the inverted bit once when armed.
+            self.ram[address] = data
+            if core.parity_inject:
+                self.ram_bad_parity.add(address)
+                core.parity_inject = 0
+            else:
+                self.ram_bad_parity.discard(address)
+            return
         index = address - DbgRegBase
-        if index >= DbgRegStackFirst:
+        breakpoint_bytes = {DbgRegBp0L: (0, 0), DbgRegBp0H: (0, 8), DbgRegBp1L: (1, 0),
+                            DbgRegBp1H: (1, 8)}
+        if index in breakpoint_bytes:
+            entry, shift = breakpoint_bytes[index]
+            keep = 0x0FF if shift else 0x700
+            core.breakpoints[entry] = (core.breakpoints[entry] & keep) | (data << shift)
+            return
+        if index == DbgRegBpEnable:
+            core.breakpoint_enable = data
+            return
+        if index == DbgRegParityInject:
+            core.parity_inject = data
+            return
+        if DbgRegStackFirst <= index <= DbgRegStackLast:
             entry = (index - DbgRegStackFirst) // 2
             if index % 2 == 0:
                 core.stack_low[entry] = data
@@ -318,8 +350,13 @@ class BlockModel:
         core = self.core
         if any(byte is None for byte in self.ram):
             raise ModelLimit("data RAM content unknown")
-        isa = isa_model.IsaModel(self.ram_banks, ram=bytes(self.ram))
+        isa = isa_model.IsaModel(self.ram_banks, ram=bytes(self.ram),
+                                 bad_parity=self.ram_bad_parity)
         isa.program = [0 if word is None else word for word in self.prog]
+        isa.breakpoints = list(core.breakpoints)
+        isa.breakpoint_enable = core.breakpoint_enable
+        isa.parity_inject = core.parity_inject
+        isa.halt_cause = core.halt_cause
         isa.w, isa.status, isa.bank, isa.fsr = core.w, core.status, core.bank, core.fsr
         isa.intcon, isa.pc, isa.intreg, isa.int_en = core.intcon, core.pc, core.intreg, core.int_en
         # Unknown entries below SP are carried as None; popping one is a model limit.
@@ -332,6 +369,9 @@ class BlockModel:
     def _take_isa(self, isa):
         core = self.core
         self.ram = list(isa.ram)
+        self.ram_bad_parity = set(isa.ram_bad_parity)
+        core.parity_inject = isa.parity_inject
+        core.halt_cause = isa.halt_cause
         self.mmio = list(isa.mmio)
         core.w, core.status, core.bank, core.fsr = isa.w, isa.status, isa.bank, isa.fsr
         core.intcon, core.pc, core.intreg, core.int_en = isa.intcon, isa.pc, isa.intreg, isa.int_en
@@ -343,6 +383,7 @@ class BlockModel:
         if isa.faulted:
             core.fault_code = isa.fault_code
             core.fault_pc = isa.fault_pc
+        if isa.halted:
             self.halted = True
 
     @staticmethod
@@ -361,23 +402,25 @@ class BlockModel:
         return isa.step()
 
     def step_instruction(self):
-        """STEP: one instruction plus a due interrupt entry, then halted. A taken skip halts
-        after the skip with PC = the address after the skipped word."""
+        """STEP: one instruction plus a due interrupt entry, then halted (no breakpoint check
+        before it). A taken skip halts after the skip with PC = the address after the
+        skipped word. Cause: fault, else a breakpoint on the next instruction, else step."""
         isa = self._isa()
         self._isa_slot(isa)
-        if isa.squash_next:
-            isa.pc = (isa.pc + 1) & PcMax
+        isa.halt(HALT_CAUSE_STEP)
         self._take_isa(isa)
 
     def run_until_settled(self, limit=256):
-        """RUN: execute until the core sits in a jump to itself or faults."""
+        """RUN: execute until the core sits in a jump to itself (with no breakpoint on it),
+        halts on a breakpoint or faults. The first instruction is not checked."""
         isa = self._isa()
         for _ in range(limit):
-            if isa.at_self_loop() and not self._isa_interrupt_due(isa):
+            if (isa.at_self_loop() and not self._isa_interrupt_due(isa)
+                    and isa.matching_breakpoint() is None):
                 self._take_isa(isa)
                 return
             self._isa_slot(isa)
-            if isa.faulted:
+            if isa.halted:
                 self._take_isa(isa)
                 return
         raise ModelLimit("the program does not settle in a jump to itself")
@@ -441,11 +484,13 @@ class BlockModel:
                         self.state_byte()])
         if command == CmdStatus:
             return ack([self.state_byte(), core.fault_code]
-                       + list(be16(core.fault_pc)) + list(be16(core.pc)))
+                       + list(be16(core.fault_pc)) + list(be16(core.pc)) + [core.halt_cause])
         if command == CmdHalt:
             if not self.halted:
                 self.run_until_settled()
-                self.halted = True
+                if not self.halted:
+                    self.halted = True
+                    core.halt_cause = HALT_CAUSE_HALT
             return ack(self._pc_payload())
         if command == CmdRun:
             if self.faulted:
@@ -472,6 +517,8 @@ class BlockModel:
             if not 1 <= count <= RegReadMaxCount or not all(
                     self.valid_debug_address(address + offset) for offset in range(count)):
                 return nak(NakBadArgument)
+            if any(address + offset in self.ram_bad_parity for offset in range(count)):
+                return nak(NakRamParity)
             return ReadResponse(StatusAck, seq, tuple(
                 self.read_debug(address + offset) for offset in range(count)))
         if command == CmdRegWrite:

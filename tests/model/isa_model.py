@@ -1,5 +1,7 @@
 """Instruction-set model of the overseer-seq core, written from the specification: ISA, memory
-map, flags, stack, interrupts (with the IRQ-to-IF timing of the clock grid) and faults.
+map, flags, stack, interrupts (with the IRQ-to-IF timing of the clock grid), faults, data RAM
+parity and its one-shot inversion, the RAM initialization, hardware breakpoints and the halt
+cause.
 Constants are typed in from the specification; package_mismatches() compares them with
 rtl/pkg/overseer_pkg.sv.
 Time: a slot (one instruction or one squashed slot) occupies four model clocks, Q1..Q4."""
@@ -60,7 +62,13 @@ SPEC = {
     "IntconIfLsb": 0, "IntconIeLsb": 4,
     "FAULT_NONE": 0, "FAULT_UNDEFINED_OPCODE": 1, "FAULT_STACK_OVERFLOW": 2,
     "FAULT_STACK_UNDERFLOW": 3, "FAULT_RETFIE_OUTSIDE": 4, "FAULT_RAM_RANGE": 5,
+    "FAULT_RAM_PARITY": 6,
+    "HALT_CAUSE_NONE": 0, "HALT_CAUSE_BOOT": 1, "HALT_CAUSE_HALT": 2, "HALT_CAUSE_STEP": 3,
+    "HALT_CAUSE_BREAK0": 4, "HALT_CAUSE_BREAK1": 5, "HALT_CAUSE_FAULT": 6,
+    "HALT_CAUSE_RESET": 7,
+    "BreakpointCount": 2,
 }
+RAM_WORD_WIDTH = 9  # the specification's RamWordWidth: {parity, byte}
 
 
 def package_mismatches(path=PACKAGE_PATH):
@@ -99,7 +107,29 @@ FAULT_STACK_OVERFLOW = SPEC["FAULT_STACK_OVERFLOW"]
 FAULT_STACK_UNDERFLOW = SPEC["FAULT_STACK_UNDERFLOW"]
 FAULT_RETFIE_OUTSIDE = SPEC["FAULT_RETFIE_OUTSIDE"]
 FAULT_RAM_RANGE = SPEC["FAULT_RAM_RANGE"]
+FAULT_RAM_PARITY = SPEC["FAULT_RAM_PARITY"]
 FAULT_NAMES = {value: name for name, value in SPEC.items() if name.startswith("FAULT_")}
+HALT_CAUSE_NONE = SPEC["HALT_CAUSE_NONE"]
+HALT_CAUSE_BOOT = SPEC["HALT_CAUSE_BOOT"]
+HALT_CAUSE_HALT = SPEC["HALT_CAUSE_HALT"]
+HALT_CAUSE_STEP = SPEC["HALT_CAUSE_STEP"]
+HALT_CAUSE_BREAK = (SPEC["HALT_CAUSE_BREAK0"], SPEC["HALT_CAUSE_BREAK1"])
+HALT_CAUSE_FAULT = SPEC["HALT_CAUSE_FAULT"]
+HALT_CAUSE_RESET = SPEC["HALT_CAUSE_RESET"]
+HALT_CAUSE_NAMES = {value: name for name, value in SPEC.items()
+                    if name.startswith("HALT_CAUSE_")}
+BREAKPOINT_COUNT = SPEC["BreakpointCount"]
+PARITY_BIT = 1 << (RAM_WORD_WIDTH - 1)
+
+
+def parity(byte):
+    """Even parity of a byte: the XOR of its 8 bits, stored in bit 8 of the RAM word."""
+    return bin(byte & 0xFF).count("1") & 1
+
+
+def ram_word(byte, bad_parity=False):
+    """The 9-bit RAM word {parity, byte}; bad_parity stores the inverted bit."""
+    return ((parity(byte) ^ int(bad_parity)) << 8) | (byte & 0xFF)
 
 BYTE_MNEMONICS = {0x2: "SUBWF", 0x3: "DECF", 0x4: "IORWF", 0x5: "ANDWF", 0x6: "XORWF",
                   0x7: "ADDWF", 0x8: "MOVF", 0x9: "COMF", 0xA: "INCF", 0xB: "DECFSZ",
@@ -205,6 +235,7 @@ class SlotResult:
     skip_taken: bool = False  # the next slot is squashed (or dropped by an entry or halt)
     interrupt_entry: bool = False
     saved_intreg: int = None  # IntReg written by an interrupt entry at its boundary
+    breakpoint: int = None  # index of the breakpoint the core halted on at its boundary
     mmio_reads: list = field(default_factory=list)  # register numbers 22..31
     mmio_writes: list = field(default_factory=list)
     next_pc: int = 0
@@ -224,24 +255,32 @@ class IsaModel:
     resume(clock) restarts it with Q1 in the given clock. Hardware IF sets are scheduled with
     add_irq_edge() and take effect by the clock-grid rule of the specification."""
 
-    def __init__(self, ram_banks=2, program=None, ram=None):
+    def __init__(self, ram_banks=2, program=None, ram=None, bad_parity=()):
+        """ram: the RAM image (default: as the initialization leaves it, all zero);
+        bad_parity: addresses whose stored parity bit is inverted."""
         self.ram_banks = ram_banks
         self.program = [0] * (PC_MASK + 1)
         if program is not None:
             self.load_program(program)
-        self.ram = bytearray(ram_banks * BANK_ROWS) if ram is None else bytearray(ram)
         self.block_reset()
+        if ram is not None:
+            self.ram = bytearray(ram)
+            self.ram_bad_parity = set(bad_parity)
 
     def load_program(self, words, base=0):
         for offset, word in enumerate(words):
             self.program[(base + offset) & PC_MASK] = word & 0x3FFF
 
-    def block_reset(self):
-        """Reset pin: a core reset, the MMIO registers to 0, the core running from 0x000
-        (boot strap 0) with the first Q1 in model clock 0."""
+    def block_reset(self, boot_halt=False):
+        """Reset pin: the RAM initialization (every byte 0 with good parity), a core reset,
+        the MMIO registers to 0; with boot strap 0 the core runs from 0x000 with the first Q1
+        in model clock 0 (the clock that follows the initialization)."""
+        self.ram = bytearray(self.ram_banks * BANK_ROWS)
+        self.ram_bad_parity = set()
         self.mmio = [0] * (SFR_MMIO_LAST - SFR_MMIO_FIRST + 1)
         self.reset()
-        self.halted = False
+        self.halted = bool(boot_halt)
+        self.halt_cause = HALT_CAUSE_BOOT if boot_halt else HALT_CAUSE_NONE
         self.clock = 0
 
     def reset(self):
@@ -263,18 +302,39 @@ class IsaModel:
         self.squash_next = False
         # Hardware IF sets, as (first model clock in which IF reads 1, bit mask)
         self.irq_flag_sets = []
+        self.breakpoints = [0] * BREAKPOINT_COUNT
+        self.breakpoint_enable = 0
+        self.parity_inject = 0
+        self.halt_cause = HALT_CAUSE_RESET
 
     def clone(self):
         return copy.deepcopy(self)
 
     # -- run control ---------------------------------------------------------------------------
-    def halt(self):
+    def halt(self, cause=HALT_CAUSE_HALT):
         """Halt at the boundary of the slot just executed. A squashed slot still due is
-        dropped: the halted PC is the address after the skipped word."""
+        dropped: the halted PC is the address after the skipped word. A core that is halted
+        already (by a fault or a breakpoint at this boundary) keeps its cause."""
+        if self.halted:
+            return
         if self.squash_next:
             self.pc = (self.pc + 1) & PC_MASK
             self.squash_next = False
         self.halted = True
+        self.halt_cause = cause
+
+    def next_instruction(self):
+        """Address of the instruction that would execute next: after a taken skip, the
+        address after the skipped word."""
+        return (self.pc + 1) & PC_MASK if self.squash_next else self.pc
+
+    def matching_breakpoint(self):
+        """Index of the first enabled breakpoint on the next instruction, or None."""
+        for index in range(BREAKPOINT_COUNT):
+            if (self.breakpoint_enable >> index & 1
+                    and self.breakpoints[index] == self.next_instruction()):
+                return index
+        return None
 
     def resume(self, q1_clock):
         """RUN or STEP: the next slot starts Q1 in model clock q1_clock. A set at the edge
@@ -330,6 +390,8 @@ class IsaModel:
     def _read_file(self, file_address, context):
         physical = self.ram_address(file_address)
         if physical is not None:
+            if physical in self.ram_bad_parity:
+                raise FaultTaken(FAULT_RAM_PARITY)
             return self.ram[physical]
         register = self._sfr_number(file_address)
         next_sequential = (self.pc + 1) & PC_MASK
@@ -388,6 +450,7 @@ class IsaModel:
             self.halted = True
             self.fault_code = fault.code
             self.fault_pc = slot_pc
+            self.halt_cause = HALT_CAUSE_FAULT
             # Edges keep setting IF while faulted; the register takes them as time passes.
             self.intcon |= self._take_flag_sets_until(first_clock + 4)
             return SlotResult(kind="fault", pc=slot_pc, word=word, first_clock=first_clock,
@@ -516,7 +579,7 @@ class IsaModel:
         if write is not None:
             is_ram, address, value = write
             if is_ram:
-                self.ram[address] = value
+                self.write_ram(address, value)
             elif address == SFR_STATUS:
                 self.status = value  # the written value wins over the flag update
             elif address == SFR_INTCON:
@@ -560,6 +623,20 @@ class IsaModel:
             result.saved_intreg = self.intreg
         self.pc = next_pc
         result.next_pc = next_pc
+        # Halt part of the boundary decision: the next instruction at an enabled breakpoint.
+        breakpoint = self.matching_breakpoint()
+        if breakpoint is not None:
+            self.halt(HALT_CAUSE_BREAK[breakpoint])
+            result.breakpoint = breakpoint
+
+    def write_ram(self, address, value):
+        """A RAM write by the core or the host: good parity, or inverted once when armed."""
+        self.ram[address] = value & 0xFF
+        if self.parity_inject:
+            self.ram_bad_parity.add(address)
+            self.parity_inject = 0
+        else:
+            self.ram_bad_parity.discard(address)
 
     # -- convenience -----------------------------------------------------------------------------
     def sp(self):

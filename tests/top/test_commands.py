@@ -171,8 +171,8 @@ async def test_every_command(dut):
     await env.command(fm.CmdHalt, expect=fm.StatusAck)
     assert int(dut.core_halted.value) == 1 and int(dut.core_running.value) == 0
 
-    # RESET_CORE while halted and while running: reset values (the stack entries keep
-    # their contents), the core left halted.
+    # RESET_CORE while halted and while running: reset values (the stack entries
+    # included), the core left halted.
     await env.command(fm.CmdResetCore, expect=fm.StatusAck)
     await env.check_state(registers=False)
     await poke(env, REG(fm.DbgRegW), 0x5A)
@@ -412,20 +412,21 @@ async def test_nak_frame_checks(dut):
 async def test_nak_bad_argument(dut):
     env = await started_env(dut, seed=104)
     await seed_state(env)
-    register_end = fm.DbgRegBase + fm.DbgRegStackLast
+    register_end = fm.DbgRegBase + fm.DBG_REG_LAST
     bad_reads = [
         (0x0000, 0), (0x0000, 33), (RAM_SIZE, 1), (RAM_SIZE - 1, 2), (0x0FFF, 1),
-        (fm.DbgRegBase - 1, 2), (REG(0x0E), 1), (REG(fm.DbgRegFaultPcH), 2), (register_end, 2),
-        (register_end + 1, 1), (0xFFFF, 1), (REG(0x00), 32),
+        (fm.DbgRegBase - 1, 2), (register_end, 2), (register_end + 1, 1), (0xFFFF, 1),
+        (REG(0x10), 32), (REG(0x06), 32),
     ]
     for address, count in bad_reads:
         await env.command(fm.CmdRegRead, fm.reg_read_payload(address, count),
                           expect=fm.NakBadArgument)
 
-    bad_writes = [(RAM_SIZE, 0x00), (0x0FFF, 0x00), (REG(0x0F), 0), (register_end + 1, 0),
-                  (0x8000, 0)]
+    bad_writes = [(RAM_SIZE, 0x00), (0x0FFF, 0x00), (register_end + 1, 0), (0x8000, 0)]
     bad_writes += [(REG(index), 0) for index in (fm.DbgRegFaultCode, fm.DbgRegFaultPcL,
-                                                  fm.DbgRegFaultPcH)]
+                                                  fm.DbgRegFaultPcH, fm.DbgRegHaltCause)]
+    bad_writes += [(REG(fm.DbgRegParityInject), 2), (REG(fm.DbgRegBp0H), 8),
+                   (REG(fm.DbgRegBp1H), 0xFF), (REG(fm.DbgRegBpEnable), 4)]
     bad_writes += [(REG(fm.DbgRegBank), 0x20), (REG(fm.DbgRegPch), 8), (REG(fm.DbgRegSp), 9),
                    (REG(fm.DbgRegSp), 0x80), (REG(fm.DbgRegIntRegH), 8), (REG(fm.DbgRegIntEn), 2),
                    (REG(fm.DbgRegStackFirst + 1), 8), (REG(fm.DbgRegStackLast), 0xFF)]
@@ -569,13 +570,6 @@ async def resend_identical(env, frame, original):
         f"retransmission answered {again}, first answer {original}")
 
 
-def deposit_ram(env, address, value):
-    """Change one RAM byte behind the host's back (the core is halted)."""
-    storage = env.dut.u_top.u_core.u_data_ram.storage
-    bits = storage.value.to_unsigned()
-    storage.value = (bits & ~(0xFF << (8 * address))) | (value << (8 * address))
-
-
 @cocotb.test()
 async def test_retransmission(dut):
     """Each state-changing command sent twice with the same SEQ and CRC: executed once, the
@@ -600,7 +594,7 @@ async def test_retransmission(dut):
     # REG_WRITE of RAM; the byte is changed behind the host's back, then the frame repeated.
     frame = fm.request(fm.CmdRegWrite, env.next_seq(), fm.reg_write_payload(0x45, 0x12))
     original = await env.frame(frame, expect=fm.StatusAck)
-    deposit_ram(env, 0x45, 0x34)
+    env.deposit_ram(0x45, 0x34)
     await ClockCycles(dut.clk, 2)
     assert env.ram_contents()[0x45] == 0x34, "test could not change the RAM byte"
     model.ram[0x45] = 0x34
@@ -610,7 +604,7 @@ async def test_retransmission(dut):
     # A read sent twice may run again: the answer is the stored one or a fresh read.
     frame = fm.request(fm.CmdRegRead, env.next_seq(), fm.reg_read_payload(0x44, 4))
     original = await env.frame(frame, expect=fm.StatusAck)
-    deposit_ram(env, 0x46, 0xE1)
+    env.deposit_ram(0x46, 0xE1)
     model.ram[0x46] = 0xE1
     fresh = model.execute(frame)
     again = await env.transact(frame)
@@ -719,8 +713,9 @@ async def clean_operation(env, trial):
 async def test_reset_mid_frame(dut):
     """The pin reset while a frame is on the line: held until the line is idle (no response
     at all), or released in the middle of a character (at most one garbled byte or line
-    error: nothing, or one line-error NAK with SEQ 0). RAM and program memory keep their
-    contents, the core and MMIO are reset, and the next frames work."""
+    error: nothing, or one line-error NAK with SEQ 0). Program memory keeps its contents,
+    the RAM initialization clears the RAM, the core and MMIO are reset, and the next frames
+    work."""
     env = await started_env(dut, seed=109)
     rng = env.rng
     await seed_state(env)

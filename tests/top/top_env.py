@@ -7,6 +7,7 @@ import random
 
 import cocotb
 from model import frame_model as fm
+from model.isa_model import RAM_WORD_WIDTH, ram_word
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge, Timer, ValueChange
@@ -52,6 +53,7 @@ class TopEnv:
         dut.field_wr_data.value = 0
         dut.field_wr_strobe.value = 0
         dut.boot_halt.value = boot_halt
+        self.model.boot_halt = bool(boot_halt)
         dut.host_txd.value = 1
         # Reset low from time 0, then a real falling edge on the pin: the reset synchronizer
         # asserts asynchronously on it, so reset is on before the first clock edge whatever
@@ -73,7 +75,8 @@ class TopEnv:
         await self.pin_reset()
 
     async def pin_reset(self, clocks=10, sync_memories=True):
-        """Reset pin pulse; the model forgets everything the reset clears."""
+        """Reset pin pulse; the model forgets everything the reset clears (the RAM
+        initialization leaves every byte 0 with good parity)."""
         self.dut.rst_n.value = 0
         await ClockCycles(self.dut.clk, clocks)
         self.dut.rst_n.value = 1
@@ -86,20 +89,38 @@ class TopEnv:
             self.sync_model_memories()
 
     async def pin_reset_keep_model(self):
-        """Reset pin pulse in operation: RAM and program memory must keep their contents."""
+        """Reset pin pulse in operation: program memory must keep its contents, the RAM is
+        cleared by the initialization."""
         await self.pin_reset(sync_memories=False)
 
     def sync_model_memories(self):
-        """Data RAM is not reset and starts random: the model takes its contents once,
-        so later checks compare every byte."""
-        self.model.ram = self.ram_contents()
+        """Program memory is outside the block and starts random: the model takes its
+        contents once, so later checks compare every word. The RAM needs no copy: after
+        the initialization the model knows it."""
         self.model.prog = self.prog_contents()
 
     # --- direct views of the memories and pins ---------------------------------
+    def ram_words(self):
+        """Every 9-bit RAM word {parity, byte}."""
+        bits = self.dut.u_top.u_core.u_data_ram.storage.value.to_unsigned()
+        mask = (1 << RAM_WORD_WIDTH) - 1
+        return [(bits >> (RAM_WORD_WIDTH * word)) & mask
+                for word in range(self.ram_banks * fm.RamBankRows)]
+
     def ram_contents(self):
-        storage = self.dut.u_top.u_core.u_data_ram.storage.value
-        bits = storage.to_unsigned()
-        return [(bits >> (8 * word)) & 0xFF for word in range(self.ram_banks * 128)]
+        return [word & 0xFF for word in self.ram_words()]
+
+    def ram_bad_parity(self):
+        return {address for address, word in enumerate(self.ram_words())
+                if word != ram_word(word & 0xFF)}
+
+    def deposit_ram(self, address, value):
+        """Change one RAM byte behind the host's back, with good parity (core halted)."""
+        storage = self.dut.u_top.u_core.u_data_ram.storage
+        bits = storage.value.to_unsigned()
+        shift = RAM_WORD_WIDTH * address
+        mask = (1 << RAM_WORD_WIDTH) - 1
+        storage.value = (bits & ~(mask << shift)) | (ram_word(value) << shift)
 
     def prog_contents(self):
         return [int(self.dut.prog_mem[index].value) for index in range(fm.PROG_WORDS)]
@@ -191,6 +212,10 @@ class TopEnv:
         for address, (modelled, actual) in enumerate(zip(self.model.ram, ram)):
             assert modelled is None or modelled == actual, (
                 f"RAM[{address:#05x}] = {actual:#04x}, model {modelled:#04x}")
+        bad_parity = self.ram_bad_parity()
+        assert bad_parity == self.model.ram_bad_parity, (
+            f"RAM words with bad parity {sorted(bad_parity)}, "
+            f"model {sorted(self.model.ram_bad_parity)}")
         prog = self.prog_contents()
         for address, (modelled, actual) in enumerate(zip(self.model.prog, prog)):
             assert modelled is None or modelled == actual, (
@@ -201,8 +226,9 @@ class TopEnv:
         # A running core is always in a jump to itself here: its registers hold still.
         self.check_observation_points()
         if registers:
-            await self.command(fm.CmdRegRead, fm.reg_read_payload(fm.DbgRegBase, 14),
-                               expect=fm.StatusAck)
+            # W .. the parity arm (halt cause included) in one read.
+            await self.command(fm.CmdRegRead, fm.reg_read_payload(
+                fm.DbgRegBase, fm.DbgRegParityInject + 1), expect=fm.StatusAck)
             if stack:
                 await self.command(fm.CmdRegRead, fm.reg_read_payload(
                     fm.DbgRegBase + fm.DbgRegStackFirst, 16), expect=fm.StatusAck)
