@@ -23,17 +23,21 @@ module cmd_exec
   localparam int unsigned ProgDepth = 2 ** PcWidth;
   localparam int unsigned BufIndexWidth = $clog2(MaxResponsePayload);
   localparam int unsigned WordIndexWidth = $clog2(ProgMaxWords);
+  // Bytes that BUF_LOAD fills at once: the longest fixed response (STATUS)
+  localparam int unsigned LoadBytes = (LenStatusResponse > LenInfoResponse) ? LenStatusResponse :
+      LenInfoResponse;
   localparam int unsigned AddrSumWidth = 17;  // a 16-bit address plus a count, no wrap
   localparam logic [AddrSumWidth-1:0] RegFirst = AddrSumWidth'(DbgRegBase);
-  localparam logic [AddrSumWidth-1:0] RegLast = RegFirst + AddrSumWidth'(DbgRegStackLast);
-  localparam logic [AddrSumWidth-1:0] RegLowLast = RegFirst + AddrSumWidth'(DbgRegFaultPcH);
-  localparam logic [AddrSumWidth-1:0] RegHighFirst = RegFirst + AddrSumWidth'(DbgRegStackFirst);
+  localparam logic [AddrSumWidth-1:0] RegLast = RegFirst + AddrSumWidth'(DbgRegLast);
   // Register value limits of REG_WRITE: BANK is 5 bits, PC and IntReg 11 bits,
-  // SP counts 0..StackDepth entries, INT_EN is one bit.
+  // SP counts 0..StackDepth entries, INT_EN and the parity arm are one bit,
+  // the breakpoint enables one bit per breakpoint.
   localparam logic [7:0] BankMax = 8'h1F;
   localparam logic [7:0] PcHighMax = 8'((1 << (PcWidth - 8)) - 1);
   localparam logic [7:0] SpMax = 8'(StackDepth);
   localparam logic [7:0] IntEnMax = 8'h01;
+  localparam logic [7:0] ParityArmMax = 8'h01;
+  localparam logic [7:0] BpEnableMax = 8'((1 << BreakpointCount) - 1);
   localparam logic [7:0] MmioFirstByte = 8'(SfrMmioFirst);
   localparam logic [7:0] MmioLastByte = 8'(SfrMmioLast);
 
@@ -48,7 +52,6 @@ module cmd_exec
     S_STEP_PULSE,      // step_req high in this clock
     S_STEP_WAIT,       // wait for the step's boundary
     S_REG_READ_RAM,    // RAM bytes as they are granted
-    S_REG_READ_REG,    // one core register a clock
     S_REG_WRITE_RAM,   // RAM write held until granted
     S_PROG_WRITE,      // write strobe high, one word a clock
     S_PROG_READ_ADDR,  // address with read enable, as a fetch's Q1
@@ -62,7 +65,8 @@ module cmd_exec
   // Response buffer operations
   typedef enum logic [2:0] {
     BUF_HOLD,
-    BUF_LOAD,  // bytes 0..5 at once
+    BUF_LOAD,  // bytes 0..LoadBytes-1 at once
+    BUF_VIEW,  // core registers from reg_view, all in one clock
     BUF_BYTE,  // one byte at an index
     BUF_WORD,  // one program word at a word index, high byte first
     BUF_SHIFT  // every byte moves down one as frame_tx takes byte 0
@@ -250,32 +254,42 @@ module cmd_exec
   assign arg_reg_index = arg_addr[DbgRegIndexWidth-1:0];
   assign arg_is_reg_window = (arg_first >= RegFirst) && (arg_first <= RegLast);
 
-  // REG_READ: the whole range in RAM, or in one of the two register groups
-  // (0x00..0x0D and 0x10..0x1F; 0x0E and 0x0F do not exist).
+  // Core registers of a REG_READ: reg_view moved down to the first index in
+  // one clock; bytes past the count are not sent.
+  logic [DbgRegCount-1:0][DataWidth-1:0] view_shifted;
+  logic [MaxResponsePayload-1:0][7:0] view_window;
+
+  assign view_shifted = dbg.reg_view >> {arg_reg_index, 3'b000};
+  assign view_window = view_shifted[MaxResponsePayload-1:0];
+
+  // REG_READ: the whole range in RAM, or in the core registers
+  // 0x1000 .. 0x1000 + DbgRegLast.
   assign reg_read_is_ram = arg_end <= AddrSumWidth'(RamDepth);
   assign reg_read_ok = (req_arg2_q >= 8'd1) && (req_arg2_q <= 8'(RegReadMaxCount)) &&
-      (reg_read_is_ram || ((arg_first >= RegFirst) && (arg_last <= RegLowLast)) ||
-       ((arg_first >= RegHighFirst) && (arg_last <= RegLast)));
+      (reg_read_is_ram || ((arg_first >= RegFirst) && (arg_last <= RegLast)));
 
   // REG_WRITE: a RAM byte, or a writable register with its value in range
   assign reg_write_is_ram = arg_first < AddrSumWidth'(RamDepth);
   always_comb begin
-    reg_write_value_ok = 1'b1;
-    if (arg_reg_index >= DbgRegStackFirst) begin
-      // odd entries hold the high three bits of a return address
-      reg_write_value_ok = !arg_reg_index[0] || (req_arg2_q <= PcHighMax);
-    end else begin
-      unique case (arg_reg_index)
-        DbgRegBank: reg_write_value_ok = req_arg2_q <= BankMax;
-        DbgRegPch: reg_write_value_ok = req_arg2_q <= PcHighMax;
-        DbgRegSp: reg_write_value_ok = req_arg2_q <= SpMax;
-        DbgRegIntRegH: reg_write_value_ok = req_arg2_q <= PcHighMax;
-        DbgRegIntEn: reg_write_value_ok = req_arg2_q <= IntEnMax;
-        DbgRegFaultCode, DbgRegFaultPcL, DbgRegFaultPcH: reg_write_value_ok = 1'b0;
-        // indices above the fault PC and below the stack are holes in the map
-        default: reg_write_value_ok = (arg_reg_index <= DbgRegFaultPcH);
-      endcase
-    end
+    unique case (arg_reg_index) inside
+      DbgRegBank: reg_write_value_ok = req_arg2_q <= BankMax;
+      DbgRegPch, DbgRegIntRegH, DbgRegBp0H, DbgRegBp1H:
+      reg_write_value_ok = req_arg2_q <= PcHighMax;
+      DbgRegSp: reg_write_value_ok = req_arg2_q <= SpMax;
+      DbgRegIntEn: reg_write_value_ok = req_arg2_q <= IntEnMax;
+      DbgRegParityInject: reg_write_value_ok = req_arg2_q <= ParityArmMax;
+      DbgRegBpEnable: reg_write_value_ok = req_arg2_q <= BpEnableMax;
+      DbgRegFaultCode, DbgRegFaultPcL, DbgRegFaultPcH, DbgRegHaltCause: begin
+        reg_write_value_ok = 1'b0;  // read only
+      end
+      // odd stack entries hold the high three bits of a return address
+      [DbgRegStackFirst : DbgRegStackLast]: begin
+        reg_write_value_ok = !arg_reg_index[0] || (req_arg2_q <= PcHighMax);
+      end
+      // W, STATUS, FSR, INTCON, PCL, IntReg low, breakpoint low bytes; an
+      // index past DbgRegLast is outside the window and refused there
+      default: reg_write_value_ok = 1'b1;
+    endcase
   end
   assign reg_write_ok = reg_write_is_ram || (arg_is_reg_window && reg_write_value_ok);
   // STATUS bit 6 reads 0 and ignores writes, so a set bit 6 is not an error.
@@ -355,7 +369,7 @@ module cmd_exec
   // Next state
   // ---------------------------------------------------------------------------
   buf_op_e buf_op;
-  logic [LenInfoResponse-1:0][7:0] buf_load_bytes;
+  logic [LoadBytes-1:0][7:0] buf_load_bytes;
   logic [7:0] buf_byte;
   logic [BufIndexWidth-1:0] buf_byte_index;
   logic [WordIndexWidth-1:0] buf_word_index;
@@ -477,7 +491,7 @@ module cmd_exec
               respond_length = LengthWidth'(LenInfoResponse);
               respond_record = 1'b1;
               buf_op = BUF_LOAD;
-              buf_load_bytes = {
+              buf_load_bytes[LenInfoResponse-1:0] = {
                 state_byte, 8'(RAM_BANKS), VersionMinor, VersionMajor, InfoId1, InfoId0
               };
             end
@@ -515,6 +529,7 @@ module cmd_exec
               respond_record = 1'b1;
               buf_op = BUF_LOAD;
               buf_load_bytes = {
+                8'(dbg.halt_cause),
                 pc_low_byte,
                 pc_high_byte,
                 dbg.fault_pc[7:0],
@@ -535,8 +550,12 @@ module cmd_exec
                   ram_addr_d = arg_addr[RamAddrWidth-1:0];
                   state_d = S_REG_READ_RAM;
                 end else begin
-                  reg_index_d = arg_reg_index;
-                  state_d = S_REG_READ_REG;
+                  // Every byte from one clock of reg_view: one state between
+                  // two instructions, so related registers never tear.
+                  buf_op = BUF_VIEW;
+                  respond = 1'b1;
+                  respond_length = LengthWidth'(req_arg2_q);
+                  respond_record = 1'b1;
                 end
               end
             end
@@ -650,7 +669,13 @@ module cmd_exec
       end
 
       S_REG_READ_RAM: begin
-        if (dbg.ram_grant) begin
+        if (dbg.ram_grant && dbg.ram_parity_error) begin
+          // The whole read is refused; the rest of the range is not read and
+          // the NAK is not remembered for retransmission.
+          ram_read_d = 1'b0;
+          respond = 1'b1;
+          respond_status = NakRamParity;
+        end else if (dbg.ram_grant) begin
           buf_op = BUF_BYTE;
           buf_byte = dbg.ram_rdata;
           fill_index_d = fill_index_q + 1'b1;
@@ -662,19 +687,6 @@ module cmd_exec
             respond_length = LengthWidth'(req_arg2_q);
             respond_record = 1'b1;
           end
-        end
-      end
-
-      S_REG_READ_REG: begin
-        buf_op = BUF_BYTE;
-        buf_byte = dbg.reg_rdata;
-        fill_index_d = fill_index_q + 1'b1;
-        xfer_left_d = xfer_left_q - 1'b1;
-        reg_index_d = reg_index_q + 1'b1;
-        if (xfer_left_q == LengthWidth'(1)) begin
-          respond = 1'b1;
-          respond_length = LengthWidth'(req_arg2_q);
-          respond_record = 1'b1;
         end
       end
 
@@ -894,7 +906,8 @@ module cmd_exec
   // and shifted out byte by byte, so byte_data is a register.
   always_ff @(posedge clk) begin
     unique case (buf_op)
-      BUF_LOAD:  rsp_buf_q[LenInfoResponse-1:0] <= buf_load_bytes;
+      BUF_LOAD:  rsp_buf_q[LoadBytes-1:0] <= buf_load_bytes;
+      BUF_VIEW:  rsp_buf_q <= view_window;
       BUF_BYTE:  rsp_buf_q[buf_byte_index] <= buf_byte;
       BUF_WORD: begin
         rsp_buf_q[{buf_word_index, 1'b0}] <= 8'(prog.read_data[InsnWidth-1:8]);
