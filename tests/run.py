@@ -52,6 +52,7 @@ class Bench:
     file_lists: list = field(default_factory=lambda: list(SEQUENCER_LISTS))  # design + checkers
     seed: int = 1
     timeout_s: int = 900
+    environment: dict = field(default_factory=dict)  # variables for the test process
 
 
 def discover():
@@ -107,7 +108,7 @@ def run_one(bench):
         test_dir=bench.folder,
         seed=bench.seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{bench.seed}"],
-        extra_env={"PYTHONPATH": f"{REPO / 'tests'}:{bench.folder}"},
+        extra_env={"PYTHONPATH": f"{REPO / 'tests'}:{bench.folder}", **bench.environment},
         results_xml=str(build_dir / "results.xml"),
         log_file=build_dir / "test.log",
     )

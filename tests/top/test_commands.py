@@ -8,9 +8,8 @@ import os
 
 import cocotb
 from model import frame_model as fm
-from model.assembler import assemble_with_symbols
 from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer
-from top_env import CLOCK_PS, EventCounter, TopEnv, now_ps
+from top_env import CLOCK_PS, EventCounter, TopEnv, load_source, now_ps, poke, set_pc
 
 RAM_BANKS = int(os.environ.get("TOP_RAM_BANKS", "2"))
 BAUD_DIV = int(os.environ.get("TOP_BAUD_DIV", "20"))
@@ -28,25 +27,6 @@ async def started_env(dut, seed):
     await env.start(boot_halt=1)
     env.fill_program_idle()
     return env
-
-
-def load_source(env, text):
-    """Assemble text and place the words it defines (other words stay as they are)."""
-    words, symbols, used = assemble_with_symbols(text)
-    for address in sorted(used):
-        env.load_program([words[address]], base=address)
-    return symbols
-
-
-async def set_pc(env, address):
-    await env.command(fm.CmdRegWrite, fm.reg_write_payload(REG(fm.DbgRegPch), address >> 8),
-                      expect=fm.StatusAck)
-    await env.command(fm.CmdRegWrite, fm.reg_write_payload(REG(fm.DbgRegPcl), address & 0xFF),
-                      expect=fm.StatusAck)
-
-
-async def poke(env, address, value):
-    await env.command(fm.CmdRegWrite, fm.reg_write_payload(address, value), expect=fm.StatusAck)
 
 
 # ---------------------------------------------------------------------------

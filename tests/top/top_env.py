@@ -7,6 +7,7 @@ import random
 
 import cocotb
 from model import frame_model as fm
+from model.assembler import assemble_with_symbols
 from model.isa_model import RAM_WORD_WIDTH, ram_word
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
@@ -318,6 +319,25 @@ class EventCounter:
                 elif was and not now:
                     self.widths.append(round((now_ps() - rise_ps.pop(bit)) / CLOCK_PS))
             previous = value
+
+
+def load_source(env, text):
+    """Assemble text and place the words it defines (other words stay as they are)."""
+    words, symbols, used = assemble_with_symbols(text)
+    for address in sorted(used):
+        env.load_program([words[address]], base=address)
+    return symbols
+
+
+async def set_pc(env, address):
+    await env.command(fm.CmdRegWrite, fm.reg_write_payload(
+        fm.debug_register(fm.DbgRegPch), address >> 8), expect=fm.StatusAck)
+    await env.command(fm.CmdRegWrite, fm.reg_write_payload(
+        fm.debug_register(fm.DbgRegPcl), address & 0xFF), expect=fm.StatusAck)
+
+
+async def poke(env, address, value):
+    await env.command(fm.CmdRegWrite, fm.reg_write_payload(address, value), expect=fm.StatusAck)
 
 
 async def clock_edges_until(dut, signal, value=1, limit=1000):
