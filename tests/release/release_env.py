@@ -8,7 +8,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
 from model import frame_model as fm  # noqa: E402
-from top_env import TopEnv, load_source, poke, set_pc  # noqa: E402,F401
+from top_env import TopEnv, load_source, poke, pulse_irq, set_pc  # noqa: E402,F401
 
 RAM_BANKS = int(os.environ["TOP_RAM_BANKS"])
 BAUD_DIV = int(os.environ["TOP_BAUD_DIV"])
@@ -55,3 +55,15 @@ async def set_breakpoints(env, bp0=None, bp1=None, enable=0):
             await poke(env, REG(index), address & 0xFF)
             await poke(env, REG(index + 1), address >> 8)
     await poke(env, REG(fm.DbgRegBpEnable), enable)
+
+
+async def unmodelled_command(env, command, payload=b""):
+    """A request whose effect the model cannot follow (a free-running loop): the response
+    is checked for ACK and SEQ here, and the model remembers it as the last ACKed frame."""
+    frame = fm.request(command, env.next_seq(), payload)
+    response = await env.transact(frame)
+    assert response is not None and response.status == fm.StatusAck and response.seq == frame[2], (
+        f"request {frame.hex()} answered {response}")
+    if command not in fm.READ_COMMANDS:
+        env.model.last_ack = (frame[2], fm.frame_crc(frame), response)
+    return response

@@ -9,7 +9,8 @@ import os
 import cocotb
 from model import frame_model as fm
 from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer
-from top_env import CLOCK_PS, EventCounter, TopEnv, load_source, now_ps, poke, set_pc
+from top_env import (CLOCK_PS, EventCounter, TopEnv, load_source, now_ps, poke, pulse_irq,
+                     set_pc)
 
 RAM_BANKS = int(os.environ.get("TOP_RAM_BANKS", "2"))
 BAUD_DIV = int(os.environ.get("TOP_BAUD_DIV", "20"))
@@ -537,13 +538,6 @@ async def test_nak_busy(dut):
 # ---------------------------------------------------------------------------
 # Retransmission
 # ---------------------------------------------------------------------------
-async def pulse_irq(env, line):
-    env.dut.irq.value = 1 << line
-    await ClockCycles(env.dut.clk, 8)
-    env.dut.irq.value = 0
-    await ClockCycles(env.dut.clk, 8)
-
-
 async def resend_identical(env, frame, original):
     again = await env.transact(frame)
     assert again is not None and again.frame() == original.frame(), (

@@ -340,6 +340,14 @@ async def poke(env, address, value):
     await env.command(fm.CmdRegWrite, fm.reg_write_payload(address, value), expect=fm.StatusAck)
 
 
+async def pulse_irq(env, line):
+    """A pulse on one IRQ pin, long enough for the synchronizer and the edge detector."""
+    env.dut.irq.value = 1 << line
+    await ClockCycles(env.dut.clk, 8)
+    env.dut.irq.value = 0
+    await ClockCycles(env.dut.clk, 8)
+
+
 async def clock_edges_until(dut, signal, value=1, limit=1000):
     """Clocks (sampled mid-period) until signal reads value; None if it never does."""
     for count in range(limit):
