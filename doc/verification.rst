@@ -18,9 +18,14 @@ Approach
   defect; a check that cannot run fails.
 * Programs are short (tens of words), preloaded into the harness's program
   memory ``tb_overseer_seq.prog_mem[0..2047]`` or loaded with PROG_WRITE.
-  The data RAM starts random: a test writes the RAM words it uses (program
-  prolog, REG_WRITE, or a deposit into ``u_data_ram.storage``) and gives the
-  same image to the model.
+  The data RAM starts random and the initialization after the block reset
+  clears it, which the benches check (all 9-bit words zero before the first
+  instruction). A test that needs other RAM contents writes them (program
+  prolog, REG_WRITE, or a deposit into ``u_data_ram.storage`` after the
+  initialization, as 9-bit words {parity, byte} with parity = XOR of the
+  byte) and gives the same image to the model. The models keep the set of
+  RAM addresses stored with inverted parity; the benches compare it with
+  bit 8 of every word.
 * Benches are registered in ``tests/<area>/benches.py`` and run by
   ``tests/run.py``; a measured target is printed on a line containing
   ``FIGURE``.
@@ -116,6 +121,27 @@ bench                           level and parameters          checks
                                                               PCL and PCH writes racing a HALT frame
 ``top_glitch_a``, ``b``         BAUD_DIV 20, ROM async and    500 glitched frames each (glitch target)
                                 synchronous
+``release_init_banks1``, 2, 16  RAM_BANKS 1, 2 (synchronous   RAM and stack entries zero after the block reset
+                                ROM), 16; BAUD_DIV 4          from random state (REG_READ of every byte and the
+                                                              words directly); RESET_CORE keeps the RAM and
+                                                              resets stack, breakpoints and arm; first fetch
+                                                              (strap 0) in clock RAM_BANKS x 128
+``release_parity``              RAM_BANKS 2, BAUD_DIV 5       a bad byte read by every reading instruction (byte
+                                                              ops d = 0 and 1, bit ops, skips, INDF in banks 0
+                                                              and 1), by STEP and RUN; MOVWF, CLRF overwrite;
+                                                              squashed read; NakRamParity ranges, halted and
+                                                              running; the arm and its clearing
+``release_breakpoints``         RAM_BANKS 2, BAUD_DIV 5       breakpoint in a loop; around a taken and an untaken
+                                                              skip; on 0x008 with an IRQ (RUN and STEP); with a
+                                                              HALT frame at one boundary; on a faulting
+                                                              instruction; STEP onto and off; both on one
+                                                              address; the halt cause of every kind
+``release_atomic_reads``        RAM_BANKS 2, BAUD_DIV 5,      100 REG_READs of PCL/PCH while a loop crosses the
+                                synchronous ROM               page boundary 0x0FF/0x100: never a torn pair
+``release_payload``             RAM_BANKS 2, BAUD_DIV 4       PROG_WRITE frames back to back without waiting for
+                                (``BaudDivMin``)              the responses, 16 words then another frame
+                                                              elsewhere; every word read back; payload_hold
+                                                              shorter than the next payload's earliest arrival
 ==============================  ============================  ====================================================
 
 ``tests/run.py --list`` prints the set.
@@ -188,6 +214,54 @@ Against a frame model (CRC by ``binascii.crc_hqx``, command rules of
   the CPU value; both outcomes must occur. The same sweep for host/field and
   CPU/field, with ``field_wr_lost`` checked;
 * a PCL write racing a HALT frame, the frame end swept over the four phases.
+
+Release additions (``tests/release``)
+-------------------------------------
+
+Through the protocol only, against the frame model and the ISA model, with
+the whole state read back after each case (RAM bytes and parity bits
+directly, core registers through the observation points and REG_READ,
+STATUS with its halt-cause byte):
+
+* defined state after reset: from the simulator's random initial state
+  (checked to be random) every RAM byte reads 0 through REG_READ and every
+  9-bit word is 0, at ``RAM_BANKS`` 1, 2 and 16; the stack entries read 0
+  after the block reset and after RESET_CORE; RESET_CORE, halted and while a
+  program runs, keeps every RAM byte; a second block reset clears the RAM
+  again; with the strap at 0 the core stays halted through the
+  initialization and fetches 0x000 at the rising edge that starts clock
+  ``RAM_BANKS`` x 128 after the block reset's release (the edge after the
+  reset synchronizer's second one), and its first instruction sees the
+  cleared RAM;
+* parity: a byte planted with inverted parity, by a host REG_WRITE or a core
+  MOVWF after ``DbgRegParityInject``, read by each of the 14 byte
+  operations (d alternating), the four bit operations, and MOVF, INCFSZ,
+  BSF, BTFSS and ADDWF through INDF (banks 0 and 1): ``FAULT_RAM_PARITY``,
+  the faulting PC, W, STATUS, RAM and the bad bit unchanged, cause fault;
+  one reached by RUN; MOVWF and CLRF over a bad byte (no fault, good parity,
+  reads work again); a bad byte in a squashed slot (no fault); REG_READ
+  ranges containing the bad byte answer ``NakRamParity`` with LEN 0, halted
+  and running, ranges beside it read; the arm reads back, is cleared by
+  RESET_CORE and by writing 0, is kept by a faulting instruction, is not
+  taken by an SFR write, is refused while running;
+* breakpoints against the model: see the cover points BRK-1 .. BRK-7; the
+  breakpoint and the HALT frame at one boundary are shown by three runs of a
+  NOP sled with identical frame timing (aligned to a baud tick): without a
+  breakpoint the core halts at PC P, P instructions of 4 clocks after RUN and
+  within 4 clocks of the request; with breakpoint 0, then breakpoint 1, on P
+  the request and the halt fall in the same clocks and the cause is the
+  breakpoint;
+* atomic reads: a NOP loop 0x0FC .. 0x104 crosses the page boundary twice a
+  pass; 100 REG_READs of PCL/PCH (alone and inside W .. the parity arm),
+  started at random clocks over every alignment of frame and loop, each
+  show an address of the loop; every address of the loop is seen;
+* payload ownership: 16 PROG_WRITEs of 16 words back to back (each followed
+  at once by one elsewhere), then 16-word frames each followed by a shorter
+  one, without waiting for responses at ``BAUD_DIV`` 4; every response in
+  order, every word read back by PROG_READ and directly; every
+  ``payload_hold`` pulse shorter than four characters. A payload byte
+  arriving while the buffer is held (``NakBusy``) cannot be provoked at a
+  legal ``BAUD_DIV``; only the bound assertion covers it.
 
 Targets and figures
 ===================
@@ -291,6 +365,29 @@ RUN-3       core reset in each phase; boot strap 0 and 1
 RUN-4       each fault code
 MMIO-1      each writer pair and all three on one register, every clock alignment
 MMIO-2      read and write events for CPU and host, each register
+INIT-1      every RAM byte and word zero after the block reset from random state, at
+            ``RAM_BANKS`` 1, 2 and 16; again after a second block reset
+INIT-2      strap 0: halted during the initialization, first fetch in clock RAM_BANKS x 128
+INIT-3      RESET_CORE keeps the RAM, halted and running; stack entries 0 after both resets
+PAR-1       a bad byte read by each byte operation, each bit operation and INDF (banks 0 and
+            1): fault 6, PC latched, nothing executed; by STEP and by RUN
+PAR-2       bad byte planted by a host write and by a core write
+PAR-3       MOVWF and CLRF over a bad byte; a bad byte in a squashed slot
+PAR-4       REG_READ range with a bad byte: NakRamParity, no data, halted and running
+PAR-5       the arm: read back, cleared by RESET_CORE and by 0, kept by a fault, not taken by
+            an SFR write, refused while running
+BRK-1       a breakpoint in a loop, hit on every pass with RUN
+BRK-2       breakpoint on the word after a taken skip (hit) and on the skipped word (not hit);
+            after an untaken skip (hit)
+BRK-3       breakpoint on 0x008 with an IRQ, by RUN and by STEP
+BRK-4       breakpoint and HALT frame at one boundary, for breakpoint 0 and 1
+BRK-5       breakpoint on a faulting instruction, by RUN and by STEP: fault wins next
+BRK-6       STEP onto and off a breakpoint
+BRK-7       both breakpoints on one address; only breakpoint 1 enabled
+HC-1        halt cause none, boot, HALT, STEP, breakpoint 0, breakpoint 1, fault and reset,
+            read by STATUS and REG_READ; kept while running; kept by HALT while halted
+ATOM-1      REG_READ of PCL/PCH while the PC crosses a page, every frame alignment
+OWN-1       PROG_WRITEs back to back at ``BaudDivMin``, 16 words followed by another frame
 ==========  ==============================================================================
 
 Make targets

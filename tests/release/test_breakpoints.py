@@ -235,33 +235,42 @@ async def run_then_halt(env, gap_bits):
 @cocotb.test()
 async def test_breakpoint_and_halt_frame_at_one_boundary(dut):
     """A NOP sled from 0x000: RUN, then a HALT frame at a fixed time. Without a breakpoint it
-    halts at PC P after (P - 0) instructions of 4 clocks, within 4 clocks of the request.
-    Repeated with the same timing and breakpoint 0, then breakpoint 1, on P: the request
-    comes in the same clock and the core halts at the same boundary, once, with cause
-    breakpoint (before HALT in the order of causes)."""
+    halts at PC P after P instructions of 4 clocks, within 4 clocks of the request. Repeated
+    with the same timing and breakpoint 0 (and, once, breakpoint 1) on P: the request comes
+    in the same clock and the core halts at the same boundary, once, with cause breakpoint
+    (before HALT in the order of causes). The HALT frame is moved by one baud tick at a time
+    so that the request meets each of the four phases."""
     env = await started_env(dut, seed=26)
     model = env.model
     env.load_program([fm.InsnNop] * (fm.PROG_WORDS - 1) + [fm.goto(fm.PROG_WORDS - 1)])
-    outcomes = []
-    for trial, enable in enumerate((0, 1, 2)):
-        await set_pc(env, 0x000)
-        if enable:
-            breakpoint = outcomes[0][2]
-            await set_breakpoints(env, bp0=breakpoint, bp1=breakpoint, enable=enable)
-        request_clock, halted_clock, halted_pc, halt, halt_ack = await run_then_halt(env, 20)
-        dut._log.info("trial %d: request in clock %d, halted in clock %d, PC %#x", trial,
-                      request_clock, halted_clock, halted_pc)
-        # The core ran NOPs from 0x000 in 4-clock slots, Q1 of the first in clock 0.
-        assert halted_clock % 4 == 0 and halted_pc == halted_clock // 4, (
-            f"halted in clock {halted_clock} with PC {halted_pc:#x}")
-        outcomes.append((request_clock, halted_clock, halted_pc))
-        # The model follows the sled to the PC reported: only PC changes.
-        model.core.pc = halted_pc
-        model.halted = True
-        model.core.halt_cause = (fm.HALT_CAUSE_HALT, BREAK0, BREAK1)[trial]
-        model.last_ack = (halt[2], fm.frame_crc(halt), halt_ack)
-        await env.check_state(stack=False)
-        await expect_cause(env, model.core.halt_cause)
-    assert 0 < outcomes[0][1] - outcomes[0][0] <= HALT_LATENCY_LIMIT, f"trial 0: {outcomes[0]}"
-    assert outcomes[1] == outcomes[0] and outcomes[2] == outcomes[0], (
-        f"(request clock, halted clock, PC) differ between trials: {outcomes}")
+    phases = set()
+    for shift in range(4):
+        gap_bits = 20 + shift / fm.OversampleRate
+        outcomes = []
+        for trial, enable in enumerate((0, 1, 2) if shift == 0 else (0, 1)):
+            await set_pc(env, 0x000)
+            if enable:
+                breakpoint = outcomes[0][2]
+                await set_breakpoints(env, bp0=breakpoint, bp1=breakpoint, enable=enable)
+            request_clock, halted_clock, halted_pc, halt, halt_ack = await run_then_halt(
+                env, gap_bits)
+            dut._log.info("shift %d trial %d: request in clock %d, halted in clock %d, PC %#x",
+                          shift, trial, request_clock, halted_clock, halted_pc)
+            # The core ran NOPs from 0x000 in 4-clock slots, Q1 of the first in clock 0.
+            assert halted_clock % 4 == 0 and halted_pc == halted_clock // 4, (
+                f"halted in clock {halted_clock} with PC {halted_pc:#x}")
+            outcomes.append((request_clock, halted_clock, halted_pc))
+            # The model follows the sled to the PC reported: only PC changes.
+            model.core.pc = halted_pc
+            model.halted = True
+            model.core.halt_cause = (fm.HALT_CAUSE_HALT, BREAK0, BREAK1)[trial]
+            model.last_ack = (halt[2], fm.frame_crc(halt), halt_ack)
+            await env.check_state(stack=False)
+            await expect_cause(env, model.core.halt_cause)
+            await poke(env, REG(fm.DbgRegBpEnable), 0)
+        request_clock, halted_clock, _pc = outcomes[0]
+        assert 0 < halted_clock - request_clock <= HALT_LATENCY_LIMIT, f"shift {shift}: {outcomes}"
+        assert all(outcome == outcomes[0] for outcome in outcomes), (
+            f"shift {shift}: (request clock, halted clock, PC) differ between trials: {outcomes}")
+        phases.add(request_clock % 4)
+    assert phases == {0, 1, 2, 3}, f"requests met phases {sorted(phase + 1 for phase in phases)}"

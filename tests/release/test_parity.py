@@ -151,7 +151,7 @@ async def test_host_read_range_with_bad_byte(dut):
     for address in range(0x40, 0x50):
         await poke(env, address, rng.randrange(256))
     await corrupt_by_host(env, 0x48, 0xA5)
-    for address, count in ((0x40, 16), (0x48, 1), (0x47, 2), (0x20, 32)):
+    for address, count in ((0x40, 16), (0x48, 1), (0x47, 2), (0x30, 32)):
         response = await env.command(fm.CmdRegRead, fm.reg_read_payload(address, count),
                                      expect=fm.NakRamParity)
         assert response.payload == b"", f"NakRamParity with data {response.payload.hex()}"

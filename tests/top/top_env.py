@@ -81,9 +81,10 @@ class TopEnv:
         self.dut.rst_n.value = 0
         await ClockCycles(self.dut.clk, clocks)
         self.dut.rst_n.value = 1
-        # The receiver detects a start only after a baud tick that saw the line high: the
-        # host waits a little after reset before it sends.
-        await ClockCycles(self.dut.clk, 10)
+        # The RAM initialization ends before the direct views of the RAM are compared; the
+        # receiver detects a start only after a baud tick that saw the line high: the host
+        # waits a little after reset before it sends.
+        await ClockCycles(self.dut.clk, self.ram_banks * fm.RamBankRows + 10)
         await self.idle_bits(2)
         self.model.pin_reset()
         if sync_memories:
