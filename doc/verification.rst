@@ -186,7 +186,11 @@ Interrupts and run control (``core_control``):
   0x008); edges while halted and while faulted;
 * halt request in each phase; halt and step on a skip (PC+2); run, step,
   core reset in each phase; boot strap 0 and 1; a fault cleared only by a
-  core reset;
+  core reset; run and step requests in the first, a middle and the last two
+  clocks of the RAM initialization ignored, one in the clock after it taken;
+* the halt cause on ``dbg`` compared with the model after every slot that
+  halts, and the first fetch with the strap at 0 in clock
+  ``RAM_BANKS`` x 128 after the block reset's release, in every core bench;
 * a PCL write racing a halt: the request in each of the four phases; the
   halted PC is the computed target.
 
@@ -361,7 +365,8 @@ IRQ-4       IRQ edge against an INTCON write: the set swept clock by clock from 
             boundary that starts the writing slot to after its write edge (both limits)
 RUN-1       halt request in each phase; halt on a skip; halt with interrupt entry
 RUN-2       step of each class; step into an interrupt entry; step that faults
-RUN-3       core reset in each phase; boot strap 0 and 1
+RUN-3       core reset in each phase; boot strap 0 and 1; run and step requests during the
+            RAM initialization
 RUN-4       each fault code
 MMIO-1      each writer pair and all three on one register, every clock alignment
 MMIO-2      read and write events for CPU and host, each register
@@ -493,3 +498,32 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
        register into the fault decision and every write enable); they have
        not been timed yet
      - ``make pnr`` has not run on the design with these additions
+   * - the specification's overview still says that the data RAM words and
+       the stack entries are not reset, that with the strap at 0 the core is
+       in Q1 at 0x000 no later than the fourth clock after ``rst`` falls, and
+       that ``core_halted`` is 1 "until the strap is taken"
+     - these predate the RAM initialization; the tests follow
+       `Initialization after reset`_ and `Internal registers`_ (RAM cleared,
+       stack entries reset, first fetch in clock ``RAM_BANKS`` x 128)
+   * - whether a ``run_req`` or ``step_req`` in the last clock of the RAM
+       initialization (the clock of its last write) is ignored is read from
+       "ignored meanwhile"; the core bench expects it ignored
+     - the specification does not name the clock; a request there would
+       start Q1 in the same clock as the strap does
+   * - a breakpoint and a HALT frame at one boundary: the halted PC of the
+       runs without a breakpoint comes from the HALT answer and is checked
+       against the count of 4-clock NOP slots since RUN, not predicted by the
+       frame model
+     - the frame model follows a running program only to a jump to itself, a
+       breakpoint or a fault; where a HALT lands depends on the timing
+   * - atomic reads are tested on the PCL/PCH pair only, not on W and FSR
+     - no instruction sets both; the PC pair changes at every boundary and
+       across a page on two boundaries of each pass of the loop
+   * - host RAM requests waiting for the end of the RAM initialization, and a
+       frame completing during it, are not reached by a top-level test
+     - no request frame can complete within the initialization at a legal
+       ``BAUD_DIV``; only the bound assertions watch these paths
+   * - a multi-byte RAM read while the core runs, spanning instructions, is
+       not checked against the model byte by byte
+     - the specification allows each byte to come from a different state;
+       only reads of RAM that the running program does not write are made

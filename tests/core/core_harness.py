@@ -217,18 +217,17 @@ class CoreBench:
         for address, word in enumerate(image):
             memory[address].value = word
 
-    async def reset_with_program(self, image, ram=None, boot_halt=0):
-        """Block reset with the program preloaded; returns the model. The RAM initialization
-        clears every byte, and the first fetch (strap 0) must come in the clock right after
-        it; the RAM image, when given, is deposited once the initialization is over (in the
-        first fetch clock, before the first Q3 read), and the model takes the same image.
-        With boot_halt = 0 the core runs: the first fetch sets the clock grid (model clock
-        0)."""
+    async def release_reset(self, image, boot_halt):
+        """Block reset with the program preloaded, released between two clock edges; the
+        records of the previous run are cleared. Returns the model after the block reset
+        and the time rst_n rose. Clock 0 of the RAM initialization starts at the edge
+        RESET_SYNC_EDGES after it."""
         await self.enter_reset()
         self.load_program(image)
         self.dut.boot_halt.value = boot_halt
         await FallingEdge(self.dut.clk)
         model = IsaModel(ram_banks=self.ram_banks, program=image)
+        model.block_reset(boot_halt=bool(boot_halt))
         self.origin_ps = None
         self.fetch_ps.clear()
         self.fetch_addr.clear()
@@ -239,12 +238,20 @@ class CoreBench:
         self.expected_reads = []
         self.expected_writes = []
         self.dut.rst_n.value = 1
-        release_ps = get_sim_time("ps")
+        return model, get_sim_time("ps")
+
+    async def reset_with_program(self, image, ram=None, boot_halt=0):
+        """Block reset with the program preloaded; returns the model. The RAM initialization
+        clears every byte, and the first fetch (strap 0) must come in the clock right after
+        it; the RAM image, when given, is deposited once the initialization is over (in the
+        first fetch clock, before the first Q3 read), and the model takes the same image.
+        With boot_halt = 0 the core runs: the first fetch sets the clock grid (model clock
+        0)."""
+        model, release_ps = await self.release_reset(image, boot_halt)
         # Rising edge that starts clock D = RAM_BANKS x 128 after the block reset's release.
         first_fetch_edge = RESET_SYNC_EDGES + self.init_clocks
         first_fetch_ps = release_ps + (first_fetch_edge - 0.5) * CLOCK_PS
         if boot_halt:
-            model.block_reset(boot_halt=True)
             await Timer(int(first_fetch_ps - release_ps) + BOOT_HALT_WATCH * CLOCK_PS,
                         unit="ps")
             await ReadOnly()
