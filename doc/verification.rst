@@ -421,7 +421,8 @@ Known issues
 ============
 
 Each failing test listed in ``tests/known_failures.txt`` also appears here;
-today that file lists none (``make test`` passes all 20 benches, 158 tests).
+today that file lists one, the boot-strap probe of the ``review_probes``
+bench (the first of the review rows at the end of the list).
 
 .. list-table::
    :header-rows: 1
@@ -527,3 +528,36 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
        not checked against the model byte by byte
      - the specification allows each byte to come from a different state;
        only reads of RAM that the running program does not write are made
+   * - ``review_probes::test_strap_change_during_initialization`` fails: a
+       strap at 1 through the block reset that falls 16 clocks later, while
+       the RAM initialization runs, still starts the core at its end
+     - ``run_ctrl`` takes the strap in the clock of the last initialization
+       write and the halt cause follows the pin until then; the overview's
+       boot strap section asks the pin to be stable only until 4 clocks after
+       ``rst`` falls and says later changes have no effect, so the strap must
+       now be held for ``RAM_BANKS`` x 128 clocks
+   * - ``frame_rx`` answers a frame whose payload byte came under
+       ``payload_hold`` with ``NakBusy`` even when its CRC, command or length
+       is bad
+     - the overall check order puts the frame checks before busy; the path is
+       reached by no test (see the hold row above)
+   * - no checker assertion says that the parity arm falls only at a RAM
+       write, a core reset or its own register write, so a faulting
+       instruction that would write RAM keeping the arm is checked by
+       ``review_probes::test_arm_kept_by_a_faulting_ram_write`` alone
+     - the parity checker asserts that the arm rises only by its register and
+       clears at the write it inverts, not that nothing else clears it
+   * - three checker assertions restate the gate they check:
+       ``a_init_no_other_writer`` (host half) and ``a_init_no_grant`` take
+       ``host_ram_write`` and ``host_grant`` after their
+       ``!ram_init_busy`` term, and ``a_payload_held_in_use`` binds "in use"
+       to the same state set as ``cmd_exec``'s ``payload_hold``
+     - they fail only if that one line changes; the sole-writer assertion and
+       the unchanged-payload assertion carry the properties
+   * - no bound assertion that a REG_READ of core registers returns the bytes
+       of ``reg_view`` from one clock
+     - only the atomic-read test (PCL/PCH) watches it
+   * - a host RAM read's parity error is formed from the RAM read mux in the
+       grant clock and enters ``cmd_exec``'s response decision in that clock
+     - this host-side path is not named in the boundary timing row above and
+       has not been timed either
