@@ -128,7 +128,9 @@ Reset and clocking
   It is the only asynchronous reset in the design.
 * Every other flop resets synchronously on ``rst`` (active high). All control
   state is reset; no flop relies on an initial value.
-* Not reset: the data RAM words and the stack entries (data, not control).
+* Not reset: the data RAM words. After every block reset the hardware
+  writes them to zero with good parity, one a clock (`Initialization after
+  reset`_); the stack entries are reset with the other registers.
 * No other clock, no gated clock, no latch.
 
 State of the outputs during and right after reset:
@@ -162,11 +164,12 @@ Boot strap
 The strap is static: it must be stable from before ``rst_n`` rises until at
 least 4 clocks after ``rst`` falls. The core leaves reset halted. It takes the
 strap once, from the synchronizer output, as soon as that output carries the
-pin's value (the synchronizer resets to 1, so a strap still in flight holds
-the core):
+pin's value (``BootSettleClocks`` = 2 clocks after ``rst`` falls; the
+synchronizer resets to 1, so a strap still in flight holds the core):
 
-* strap 0: the core is in Q1 of the instruction at 0x000 no later than the
-  fourth clock after ``rst`` falls; ``core_running`` = 1 from then.
+* strap 0: the core waits for the end of the RAM initialization and is in Q1
+  of the instruction at 0x000 in clock ``RAM_BANKS`` x 128 after ``rst``
+  falls; ``core_running`` = 1 from then.
 * strap 1: the core stays halted until a RUN or STEP command.
 
 Later changes of the pin have no effect until the next block reset. A core

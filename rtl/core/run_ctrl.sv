@@ -13,29 +13,33 @@ module run_ctrl
           core_state_if.ctrl state
 );
 
-  logic                      halted_q;
-  logic                      running_q;
-  logic                      halt_pending_q;
-  logic                      step_q;
-  logic                      boot_wait_q;
-  halt_cause_e               halt_cause_q;
-  halt_cause_e               stop_cause;
-  fault_e                    fault_code_q;
-  logic                      faulted_q;
-  logic        [PcWidth-1:0] fault_pc_q;
+  logic                             halted_q;
+  logic                             running_q;
+  logic                             halt_pending_q;
+  logic                             step_q;
+  logic                             boot_wait_q;
+  logic                             strap_taken_q;
+  logic                             strap_halt_q;
+  logic        [BootCountWidth-1:0] boot_count_q;
+  logic                             strap_settled;
+  halt_cause_e                      halt_cause_q;
+  halt_cause_e                      stop_cause;
+  fault_e                           fault_code_q;
+  logic                             faulted_q;
+  logic        [       PcWidth-1:0] fault_pc_q;
 
-  logic                      phase_q2;
-  logic                      phase_q3;
-  logic                      phase_q4;
-  logic                      boundary;
-  logic                      fault_any;
-  fault_e                    fault_found;
-  logic                      commit;
-  logic                      halt_at_boundary;
-  logic                      host_start;
-  logic                      boot_start;
-  logic                      fault_stop;
-  logic                      run_next;
+  logic                             phase_q2;
+  logic                             phase_q3;
+  logic                             phase_q4;
+  logic                             boundary;
+  logic                             fault_any;
+  fault_e                           fault_found;
+  logic                             commit;
+  logic                             halt_at_boundary;
+  logic                             host_start;
+  logic                             boot_start;
+  logic                             fault_stop;
+  logic                             run_next;
 
   assign phase_q2 = (phase_bus.phase == PHASE_Q2);
   assign phase_q3 = (phase_bus.phase == PHASE_Q3);
@@ -73,11 +77,13 @@ module run_ctrl
                                      | (|ctrl.breakpoint_hit));
 
   // RUN and STEP are refused while faulted and ignored during the RAM
-  // initialization. The strap starts the core once, in the clock of the last
-  // initialization write, so that the first fetch is in the clock after it
-  // (the strap has long crossed the synchronizer of the top by then).
+  // initialization. The strap is taken once, as soon as the synchronizer
+  // carries the pin's value, so later pin changes have no effect; a strap of
+  // 0 starts the core in the clock of the last initialization write, so that
+  // the first fetch is in the clock after it.
   assign host_start = !faulted_q & !ctrl.ram_init_busy & (ctrl.run_req | ctrl.step_req);
-  assign boot_start = boot_wait_q & ctrl.ram_init_last & !boot_halt & !ctrl.halt_req;
+  assign strap_settled = !strap_taken_q & (boot_count_q == BootCountWidth'(BootSettleClocks));
+  assign boot_start = boot_wait_q & ctrl.ram_init_last & !strap_halt_q & !ctrl.halt_req;
 
   // The core stops at a boundary on a fault, a halt request or a completed
   // step; it starts on RUN, STEP or the settled strap. running = !halted.
@@ -127,6 +133,20 @@ module run_ctrl
     end
   end
 
+  // The strap register: "halt" until the settled synchronizer output is taken.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      boot_count_q  <= '0;
+      strap_taken_q <= 1'b0;
+      strap_halt_q  <= 1'b1;
+    end else if (strap_settled) begin
+      strap_taken_q <= 1'b1;
+      strap_halt_q  <= boot_halt;
+    end else if (!strap_taken_q) begin
+      boot_count_q <= boot_count_q + 1'b1;
+    end
+  end
+
   // Why the core stops at a boundary that commits, in the order of the
   // specification: breakpoint 0, breakpoint 1, HALT request, step complete.
   always_comb begin
@@ -141,9 +161,8 @@ module run_ctrl
     end
   end
 
-  // The strap is forced to "halt" while the block reset is asserted; during
-  // the boot wait the cause follows the synchronized strap, so it is BOOT or
-  // NONE when the initialization ends. It changes only when the core stops.
+  // During the boot wait the cause follows the strap register, so it is BOOT
+  // or NONE when the initialization ends. It changes only when the core stops.
   always_ff @(posedge clk) begin
     if (rst) begin
       halt_cause_q <= HALT_CAUSE_BOOT;
@@ -154,7 +173,7 @@ module run_ctrl
     end else if (halt_at_boundary) begin
       halt_cause_q <= stop_cause;
     end else if (boot_wait_q) begin
-      halt_cause_q <= boot_halt ? HALT_CAUSE_BOOT : HALT_CAUSE_NONE;
+      halt_cause_q <= strap_halt_q ? HALT_CAUSE_BOOT : HALT_CAUSE_NONE;
     end
   end
 

@@ -24,6 +24,11 @@ package overseer_pkg;
   localparam int unsigned IrqCount = 4;
   localparam int unsigned FaultCodeWidth = 3;
 
+  // Clocks after reset until the boot strap has crossed the two-flop
+  // synchronizer of the top (its output is forced to "halt" in reset).
+  localparam int unsigned BootSettleClocks = 2;
+  localparam int unsigned BootCountWidth = $clog2(BootSettleClocks + 1);
+
   localparam logic [PcWidth-1:0] ResetVector = 11'h000;
   localparam logic [PcWidth-1:0] IrqVector = 11'h008;
   localparam logic [PcWidth-1:0] PcMax = 11'h7FF;

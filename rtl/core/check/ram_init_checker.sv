@@ -44,12 +44,17 @@ module ram_init_checker
   // whether a host request that keeps the core halted came meanwhile.
   int unsigned clocks_q;
   logic        request_seen_q;
+  logic        strap_q;  // the synchronized strap when it has settled
 
   always_ff @(posedge clk) begin
     if (rst) begin
       clocks_q       <= 0;
       request_seen_q <= 1'b0;
+      strap_q        <= 1'b1;
     end else begin
+      if (clocks_q == BootSettleClocks) begin
+        strap_q <= boot_halt;
+      end
       if (clocks_q <= InitClocks) begin
         clocks_q <= clocks_q + 1;
       end
@@ -90,21 +95,18 @@ module ram_init_checker
   else $error("ram_init: a RAM word is not zero after the initialization");
 
   // Strap 0: the first fetch, at 0x000, in the clock after the last write.
+  // The strap counts as it was when it settled; later pin changes do not.
   a_boot_start :
   assert property (@(posedge clk) disable iff (checks_off) $fell(
       init_busy
-  ) && !request_seen_q && !$past(
-      boot_halt
-  ) |-> running && fetch_read_enable && (fetch_addr == ResetVector) &&
-      (halt_cause == HALT_CAUSE_NONE))
+  ) && !request_seen_q && !strap_q |-> running && fetch_read_enable &&
+      (fetch_addr == ResetVector) && (halt_cause == HALT_CAUSE_NONE))
   else $error("ram_init: strap 0 did not start the core at 0x000 after the initialization");
 
   a_boot_halt :
   assert property (@(posedge clk) disable iff (checks_off) $fell(
       init_busy
-  ) && !request_seen_q && $past(
-      boot_halt
-  ) |-> halted && (halt_cause == HALT_CAUSE_BOOT))
+  ) && !request_seen_q && strap_q |-> halted && (halt_cause == HALT_CAUSE_BOOT))
   else $error("ram_init: strap 1 did not leave the core halted with cause BOOT");
 
 endmodule
