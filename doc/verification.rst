@@ -528,14 +528,6 @@ bench (the first of the review rows at the end of the list).
        not checked against the model byte by byte
      - the specification allows each byte to come from a different state;
        only reads of RAM that the running program does not write are made
-   * - ``review_probes::test_strap_change_during_initialization`` fails: a
-       strap at 1 through the block reset that falls 16 clocks later, while
-       the RAM initialization runs, still starts the core at its end
-     - ``run_ctrl`` takes the strap in the clock of the last initialization
-       write and the halt cause follows the pin until then; the overview's
-       boot strap section asks the pin to be stable only until 4 clocks after
-       ``rst`` falls and says later changes have no effect, so the strap must
-       now be held for ``RAM_BANKS`` x 128 clocks
    * - ``frame_rx`` answers a frame whose payload byte came under
        ``payload_hold`` with ``NakBusy`` even when its CRC, command or length
        is bad
