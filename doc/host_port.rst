@@ -221,8 +221,10 @@ does not rest on character timing.
   descriptor is being handed over.
 * While ``payload_hold`` is 1, ``frame_rx`` writes nothing into the buffer.
   A payload byte of a new frame that arrives then is counted and folded
-  into the CRC, but not stored, and that frame is answered ``NakBusy``: it
-  arrived while the block was still executing the previous one. At every
+  into the CRC, but not stored, and that frame, if it passes the frame
+  checks (CRC, command, length), is answered ``NakBusy``: it arrived while
+  the block was still executing the previous one. A frame that fails them
+  gets that NAK, as in the overall check order. At every
   legal ``BAUD_DIV`` the first payload byte of the next frame comes at least
   four characters (2,560 clocks) after the hand-over, far later than the
   hold (at most about 40 clocks), so the host never sees this.

@@ -528,11 +528,6 @@ bench (the first of the review rows at the end of the list).
        not checked against the model byte by byte
      - the specification allows each byte to come from a different state;
        only reads of RAM that the running program does not write are made
-   * - ``frame_rx`` answers a frame whose payload byte came under
-       ``payload_hold`` with ``NakBusy`` even when its CRC, command or length
-       is bad
-     - the overall check order puts the frame checks before busy; the path is
-       reached by no test (see the hold row above)
    * - no checker assertion says that the parity arm falls only at a RAM
        write, a core reset or its own register write, so a faulting
        instruction that would write RAM keeping the arm is checked by

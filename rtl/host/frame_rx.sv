@@ -238,9 +238,11 @@ module frame_rx
               // Presented the clock after the last byte's beat, so a HALT
               // reaches cmd_exec with one clock of latency.
               crc_received <= {crc_hi_q, rx_in.data};
-              // A byte dropped under the hold makes the frame unusable: it
-              // came while the previous frame was still executing.
-              error_q      <= payload_held ? NakBusy : verdict;
+              // A byte dropped under the hold makes a well-formed frame
+              // unusable: it came while the previous frame was still
+              // executing. Busy comes after the frame checks, as in the
+              // specification's check order.
+              error_q      <= (payload_held && (verdict == StatusAck)) ? NakBusy : verdict;
               valid_q      <= 1'b1;
               state        <= RX_HUNT;
             end
