@@ -261,7 +261,7 @@ module cmd_exec
   logic [MaxResponsePayload-1:0][7:0] view_window;
   logic [DbgRegCount-MaxResponsePayload-1:0][DataWidth-1:0] unused_view_tail;
 
-  assign view_shifted = dbg.reg_view >> {arg_reg_index, 3'b000};
+  assign view_shifted = dbg.reg_view >> (int'(arg_reg_index) * DataWidth);
   assign {unused_view_tail, view_window} = view_shifted;
 
   // REG_READ: the whole range in RAM, or in the core registers

@@ -280,6 +280,6 @@ package overseer_pkg;
   localparam logic [DbgRegIndexWidth-1:0] DbgRegBp1H = 6'h23;  // breakpoint 1 address[10:8]
   localparam logic [DbgRegIndexWidth-1:0] DbgRegBpEnable = 6'h24;  // bit i enables breakpoint i
   localparam logic [DbgRegIndexWidth-1:0] DbgRegLast = DbgRegBpEnable;
-  localparam int unsigned DbgRegCount = 37;  // indices 0x00 .. DbgRegLast
+  localparam int unsigned DbgRegCount = int'(DbgRegLast) + 1;  // indices 0x00 .. DbgRegLast
 
 endpackage

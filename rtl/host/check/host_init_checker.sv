@@ -39,7 +39,10 @@ module host_init_checker
 
   default clocking checker_clock @(posedge clk);
   endclocking
-  default disable iff (rst || $time == 0); a_no_frame_during_init :
+  default disable iff (rst || $time == 0);
+
+  // Request frames are too long to complete within the initialization.
+  a_no_frame_during_init :
   assert property (cmd_valid && !line_nak |-> !ram_init_busy)
   else $error("a frame descriptor completed during the RAM initialization");
 
