@@ -93,6 +93,17 @@ module ram_parity_checker
   ))
   else $error("ram_parity: the inversion arm set without its debug register write");
 
+  // The arm falls only at a RAM write (the one it inverts), a core reset or
+  // its own register write: a faulting instruction, which writes nothing,
+  // keeps it.
+  a_inject_kept :
+  assert property (@(posedge clk) disable iff (checks_off) $fell(
+      parity_inject
+  ) |-> $past(
+      write_enable || core_reset || inject_write
+  ))
+  else $error("ram_parity: the inversion arm fell without a RAM write, core reset or its write");
+
   a_inject_core_reset :
   assert property (@(posedge clk) disable iff (checks_off) core_reset |=> !parity_inject)
   else $error("ram_parity: a core reset left the inversion arm set");
