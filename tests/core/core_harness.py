@@ -189,11 +189,12 @@ class CoreBench:
         return {address for address, word in enumerate(self.read_ram_words())
                 if word != ram_word(word & 0xFF)}
 
-    def write_ram(self, content, bad_parity=()):
-        """Deposit a RAM image with good parity (inverted at the addresses in bad_parity)."""
+    def write_ram(self, content):
+        """Deposit a RAM image with good parity (the checkers follow parity only through
+        the write port)."""
         packed = 0
         for index, byte in enumerate(content):
-            packed |= ram_word(byte, index in bad_parity) << (RAM_WORD_WIDTH * index)
+            packed |= ram_word(byte) << (RAM_WORD_WIDTH * index)
         self.storage.value = packed
 
     def check_ram_initialized(self, where):
@@ -244,7 +245,8 @@ class CoreBench:
         """Block reset with the program preloaded; returns the model. The RAM initialization
         clears every byte, and the first fetch (strap 0) must come in the clock right after
         it; the RAM image, when given, is deposited once the initialization is over (in the
-        first fetch clock, before the first Q3 read), and the model takes the same image.
+        Q2 clock of the first instruction, before its Q3 read), and the model takes the
+        same image.
         With boot_halt = 0 the core runs: the first fetch sets the clock grid (model clock
         0)."""
         model, release_ps = await self.release_reset(image, boot_halt)
@@ -280,6 +282,9 @@ class CoreBench:
             self.origin_ps = get_sim_time("ps")
             self.check_ram_initialized("first fetch")
             if ram is not None:
+                # In Q2 of the first instruction: after the clock in which the checkers find
+                # the RAM all zero, before the first Q3 read.
+                await FallingEdge(self.dut.clk)
                 await FallingEdge(self.dut.clk)
                 self.write_ram(ram)
         if ram is not None:

@@ -5,7 +5,9 @@ import os
 import sys
 from pathlib import Path
 
+# The top-level environment and the core benches' random program generator.
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "core"))
 
 from model import frame_model as fm  # noqa: E402
 from top_env import TopEnv, load_source, poke, pulse_irq, set_pc  # noqa: E402,F401

@@ -4,18 +4,25 @@ read by every instruction that uses a file register byte (byte ops with d = 0 an
 ops and skips, INDF): fault FAULT_RAM_PARITY, PC latched, nothing executed; MOVWF and CLRF
 overwrite a bad byte with good parity; a squashed slot reads nothing; a host REG_READ range
 with a bad byte answers NakRamParity with no data; the arm cleared by RESET_CORE, kept by a
-faulting instruction, not taken by an SFR write. The whole state is read back after each
-case (RAM bytes and their parity bits directly, registers, STATUS with the halt cause)."""
+faulting instruction, not taken by an SFR write; random instruction streams over RAM with
+bad bytes planted through the protocol. The whole state is read back after each case (RAM
+bytes and their parity bits directly, registers, STATUS with the halt cause)."""
 
 import cocotb
 from model import frame_model as fm
 from model.assembler import BIT_OPS, BYTE_OPS
-from release_env import REG, expect_cause, load_source, poke, read_registers, set_pc, started_env
+from release_env import (RAM_BANKS, RAM_SIZE, REG, expect_cause, load_source, poke,
+                         read_registers, set_pc, started_env)
+from random_program import generate  # on the path that release_env sets
 
 SFR_BANK = 16  # MOVLB value that maps the SFR file (INDF reaches RAM banks 0 and 1)
 INDF = fm.SfrIndf & 0xF
 FSR = fm.SfrFsr & 0xF
 CASE_PC = 0x200
+RANDOM_STREAMS = 12
+STREAM_INSTRUCTIONS = 60
+BAD_BYTES_IN_USE = 4  # among the rows the streams use most (0x20..0x2F of each bank)
+BAD_BYTES_ANYWHERE = 2
 
 
 async def arm(env):
@@ -219,3 +226,39 @@ async def test_inversion_arm(dut):
                       expect=fm.NakCoreRunning)
     await env.command(fm.CmdHalt, expect=fm.StatusAck)
     await env.check_state()
+
+
+@cocotb.test()
+async def test_random_streams_over_bad_bytes(dut):
+    """Random instruction streams (the core benches' generator, planned on the RAM as the
+    initialization leaves it) after a block reset, with some RAM bytes rewritten to 0 with
+    bad parity through the protocol. RUN: the core faults (FAULT_RAM_PARITY) at the first
+    instruction that uses a bad byte, or runs to the stream's end where a core write
+    repaired the byte or nothing read it. Both outcomes must occur; everything against
+    the model."""
+    env = await started_env(dut, seed=15)
+    rng = env.rng
+    model = env.model
+    busy_rows = [bank * fm.RamBankRows + row for bank in range(RAM_BANKS)
+                 for row in range(0x20, 0x30)]
+    faults = 0
+    repaired = 0
+    for stream in range(RANDOM_STREAMS):
+        await env.pin_reset_keep_model()
+        image, _slots = generate(rng, bytes(RAM_SIZE), RAM_BANKS, STREAM_INSTRUCTIONS)
+        env.load_program(image)
+        bad = (set(rng.sample(busy_rows, BAD_BYTES_IN_USE))
+               | set(rng.sample(range(RAM_SIZE), BAD_BYTES_ANYWHERE)))
+        for address in sorted(bad):
+            await corrupt_by_host(env, address, 0x00)
+        await env.command(fm.CmdRun, expect=fm.StatusAck)
+        if model.faulted:
+            assert model.core.fault_code == fm.FAULT_RAM_PARITY, f"stream {stream}"
+            faults += 1
+        else:
+            await env.command(fm.CmdHalt, expect=fm.StatusAck)
+        repaired += len(bad - model.ram_bad_parity)
+        await env.check_state(stack=False)
+    dut._log.info("random streams over bad bytes: %d parity faults in %d streams, %d bad "
+                  "bytes repaired by core writes", faults, RANDOM_STREAMS, repaired)
+    assert 0 < faults < RANDOM_STREAMS and repaired > 0, (faults, repaired)
