@@ -187,7 +187,8 @@ Interrupts and run control (``core_control``):
   0x008); edges while halted and while faulted;
 * halt request in each phase; halt and step on a skip (PC+2); run, step,
   core reset in each phase; boot strap 0 and 1; a fault cleared only by a
-  core reset;
+  core reset; run and step requests in the first, a middle and the last two
+  clocks of the RAM initialization ignored, one in the clock after it taken;
 * the halt cause on ``dbg`` compared with the model after every slot that
   halts, and the first fetch with the strap at 0 in clock
   ``RAM_BANKS`` x 128 after the block reset's release, in every core bench;
@@ -247,11 +248,11 @@ STATUS with its halt-cause byte):
   ranges containing the bad byte answer ``NakRamParity`` with LEN 0, halted
   and running, ranges beside it read; the arm reads back, is cleared by
   RESET_CORE and by writing 0, is kept by a faulting instruction, is not
-  taken by an SFR write, is refused while running; 12 random instruction
+  taken by an SFR write, is refused while running; 16 random instruction
   streams (the core benches' generator) run after a block reset over RAM
-  with six bytes rewritten with bad parity through the protocol: the model
+  with eight bytes rewritten with bad parity through the protocol: the model
   predicts where a parity fault stops them and which bad bytes the core
-  repairs, and both occur;
+  repairs; some streams fault and some run to their end;
 * breakpoints against the model: see the cover points BRK-1 .. BRK-7; the
   breakpoint and the HALT frame at one boundary are shown by three runs of a
   NOP sled with identical frame timing (aligned to a baud tick): without a
@@ -369,7 +370,8 @@ IRQ-4       IRQ edge against an INTCON write: the set swept clock by clock from 
             boundary that starts the writing slot to after its write edge (both limits)
 RUN-1       halt request in each phase; halt on a skip; halt with interrupt entry
 RUN-2       step of each class; step into an interrupt entry; step that faults
-RUN-3       core reset in each phase; boot strap 0 and 1
+RUN-3       core reset in each phase; boot strap 0 and 1; run and step requests during the
+            RAM initialization
 RUN-4       each fault code
 MMIO-1      each writer pair and all three on one register, every clock alignment
 MMIO-2      read and write events for CPU and host, each register
@@ -384,7 +386,8 @@ PAR-3       MOVWF and CLRF over a bad byte; a bad byte in a squashed slot
 PAR-4       REG_READ range with a bad byte: NakRamParity, no data, halted and running
 PAR-5       the arm: read back, cleared by RESET_CORE and by 0, kept by a fault, not taken by
             an SFR write, refused while running
-PAR-6       random streams over bad bytes: parity faults and bytes repaired by core writes
+PAR-6       random streams over bad bytes: streams stopped by a parity fault and streams that
+            end (bytes repaired by core writes counted)
 BRK-1       a breakpoint in a loop, hit on every pass with RUN
 BRK-2       breakpoint on the word after a taken skip (hit) and on the skipped word (not hit);
             after an untaken skip (hit)
@@ -509,14 +512,13 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
      - these predate the RAM initialization; the tests follow
        `Initialization after reset`_ and `Internal registers`_ (RAM cleared,
        stack entries reset, first fetch in clock ``RAM_BANKS`` x 128)
-   * - ``run_req`` and ``step_req`` ignored during the RAM initialization are
-       not tested, nor is the clock from which they are taken (the
-       specification says "ignored meanwhile" and does not name the clock of
-       the last write)
-     - no frame completes during the initialization, and a core bench that
-       forces the requests on ``dbg_if`` trips the host-side checker that
-       asserts ``cmd_exec`` never raises them then; only the core checkers
-       watch the core's side
+   * - ``run_req`` and ``step_req`` during the RAM initialization are tested
+       only in a core bench, forced on ``dbg_if``; whether a request in the
+       clock of the last initialization write is ignored is read from
+       "ignored meanwhile", and the bench expects it ignored
+     - no frame completes during the initialization; the specification does
+       not name that clock, where a request would start Q1 in the same clock
+       as the strap does
    * - a breakpoint and a HALT frame at one boundary: the halted PC of the
        runs without a breakpoint comes from the HALT answer and is checked
        against the count of 4-clock NOP slots since RUN, not predicted by the

@@ -2,12 +2,13 @@
 exact clocks (as the verification plan allows where a clock-exact phase is needed): halt in
 each phase with its latency figure, halt on a skip, a PCL write racing a halt, halt and step
 into an interrupt entry, step of each class, edges while halted and faulted, RUN and STEP
-refused while faulted, core reset in each phase, boot strap 1."""
+refused while faulted, core reset in each phase, boot strap 1, RUN and STEP ignored during the
+RAM initialization."""
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from core_harness import CoreBench, CoreMismatch, case_image
+from core_harness import CLOCK_PS, RESET_SYNC_EDGES, CoreBench, CoreMismatch, case_image
 from model.isa_model import FAULT_UNDEFINED_OPCODE, IRQ_VECTOR, IsaModel, decode
 
 def dry_slots(image, ram_banks, count):
@@ -276,3 +277,32 @@ async def test_halt_request_in_a_faulting_slot(dut):
         results = await run_again(bench, model, name)
         assert len(results) == 5 and results[-1].kind == "fault", f"{name}: {len(results)} slots"
 
+
+@cocotb.test()
+async def test_run_and_step_ignored_during_initialization(dut):
+    """Strap 1: run_req and step_req in clocks 0 .. RAM_BANKS x 128 - 1 of the RAM
+    initialization (the first, the middle, the last two) are ignored: no fetch, halted with
+    cause boot. A request in the clock after the last initialization write is taken: RUN and
+    STEP there start Q1 in the next clock."""
+    bench = await started(dut)
+    image, _symbols = case_image("halt_loop")
+    last = bench.init_clocks - 1
+    for late_request in ("run_req", "step_req"):
+        model, release_ps = await bench.release_reset(image, boot_halt=1)
+        # Model clock 0 is clock 0 of the initialization.
+        bench.origin_ps = release_ps + (RESET_SYNC_EDGES - 0.5) * CLOCK_PS
+        for request, clock in (("run_req", 0), ("step_req", 1), ("run_req", last // 2),
+                               ("step_req", last - 1)):
+            await bench.pulse(request, clock)
+        if bench.fetch_ps:
+            raise CoreMismatch(f"a fetch during the initialization, clock "
+                               f"{bench.clock_of(bench.fetch_ps[0])}")
+        bench.compare_run_state(model, "requests during the initialization")
+        # One more in the clock of the last write, then the one that counts right after it:
+        # the lockstep finds the first fetch in the clock after that one, not earlier.
+        await bench.pulse("run_req", last)
+        await bench.resume(model, late_request, last + 1)
+        results = await bench.run_lockstep(model, stop_after_retires=6,
+                                           single_step=late_request == "step_req",
+                                           name=f"{late_request} right after the initialization")
+        assert results and results[0].first_clock == last + 2
