@@ -290,35 +290,35 @@ Debug interface
 ``dbg_if`` is the core's debug side, driven by ``cmd_exec`` (modport
 ``host``); directions are seen from the core.
 
-=================  ====  ===========================================================
-signal             dir   meaning
-=================  ====  ===========================================================
-``halt_req``       in    run control pulse (Requests, above)
-``run_req``        in    run control pulse
-``step_req``       in    run control pulse
-``reset_req``      in    run control pulse
-``running``        out   to ``core_running``
-``halted``         out   to ``core_halted`` and the program-memory owner select
-``faulted``        out   to ``core_faulted``
-``fault_code``     out   latched code, to ``fault_code``
-``fault_pc``       out   latched faulting PC
-``pc``             out   PC of the next instruction to execute
-``in_interrupt``   out   INT_EN = 0
-``halt_cause``     out   the halt-cause register (`Halt cause`_)
-``reg_view``       out   every debug register at once, ``DbgRegCount`` bytes indexed
-                         by ``DbgReg*`` (`Debug address map`_); the value each one
-                         reads as
-``reg_index``      in    ``DbgReg*`` index of ``reg_write``
-``reg_write``      in    pulse, only while halted: write at the end of the clock
-``reg_wdata``      in    data of ``reg_write``
-``ram_read``       in    RAM read request, held until ``ram_grant``
-``ram_write``      in    RAM write request, held until ``ram_grant``
-``ram_addr``       in    physical RAM address, held with the request
-``ram_wdata``      in    write data, held with the request
-``ram_grant``      out   request served in this clock; 0 during the RAM initialization
-``ram_rdata``      out   read data, valid in the grant clock (combinational read)
-``ram_parity_error``  out   with the grant of a read: the word read has bad parity
-=================  ====  ===========================================================
+======================  ====  ===========================================================
+signal                  dir   meaning
+======================  ====  ===========================================================
+``halt_req``            in    run control pulse (Requests, above)
+``run_req``             in    run control pulse
+``step_req``            in    run control pulse
+``reset_req``           in    run control pulse
+``running``             out   to ``core_running``
+``halted``              out   to ``core_halted`` and the program-memory owner select
+``faulted``             out   to ``core_faulted``
+``fault_code``          out   latched code, to ``fault_code``
+``fault_pc``            out   latched faulting PC
+``pc``                  out   PC of the next instruction to execute
+``in_interrupt``        out   INT_EN = 0
+``halt_cause``          out   the halt-cause register (`Halt cause`_)
+``reg_view``            out   every debug register at once, ``DbgRegCount`` bytes indexed
+                              by ``DbgReg*`` (`Debug address map`_); the value each one
+                              reads as
+``reg_index``           in    ``DbgReg*`` index of ``reg_write``
+``reg_write``           in    pulse, only while halted: write at the end of the clock
+``reg_wdata``           in    data of ``reg_write``
+``ram_read``            in    RAM read request, held until ``ram_grant``
+``ram_write``           in    RAM write request, held until ``ram_grant``
+``ram_addr``            in    physical RAM address, held with the request
+``ram_wdata``           in    write data, held with the request
+``ram_grant``           out   request served in this clock; 0 during the RAM initialization
+``ram_rdata``           out   read data, valid in the grant clock (combinational read)
+``ram_parity_error``    out   with the grant of a read: the word read has bad parity
+======================  ====  ===========================================================
 
 Registers change only at the edge ending Q4, so ``reg_view`` sampled in any
 clock is one state between two instructions. ``cmd_exec`` samples every byte
