@@ -15,6 +15,9 @@ block                       does                                       chapter
                             register ports of up to four companion
                             blocks through four MMIO registers
 ``overseer_wdt``            windowed watchdog on its own clock         `Windowed watchdog`_
+``lockstep_cmp``,           compares two copies of a block, one        `Lockstep comparator`_
+``overseer_seq_lockstep``   delayed, in groups, with a self-test; the
+                            pair of sequencers built on it
 ==========================  =========================================  ==========================
 
 Register port

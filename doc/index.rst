@@ -48,4 +48,5 @@ Where this specification departs from a reference document it says so
 .. include:: companion.rst
 .. include:: mmio_bridge.rst
 .. include:: wdt.rst
+.. include:: lockstep.rst
 .. include:: verification.rst

@@ -1,0 +1,441 @@
+===================
+Lockstep comparator
+===================
+
+Two blocks. ``lockstep_cmp`` is a generic comparator with time diversity: it
+delays the master side's outputs by ``DELAY`` clocks, compares them with the
+shadow side's outputs in groups, latches a mismatch with a syndrome per group,
+and tests itself on command. ``overseer_seq_lockstep`` pairs two
+``overseer_seq_top`` instances with one ``lockstep_cmp``: the shadow runs
+``DELAY`` clocks behind the master on the same inputs, only the master drives
+the pins, and every output of both is compared. Named constants are in the
+package ``lockstep_pkg`` (the comparator) and ``seq_lockstep_pkg`` (the
+pair's groups).
+
+lockstep_cmp
+============
+
+::
+
+                 master_rst_n  shadow_rst_n  rst_n
+                      |             |          |
+                 reset_sync    reset_sync  reset_sync
+                      |             |          |
+                      +------> enable <--------+
+                                  |
+   master_data --> delay line --> master_q --+--> force 0 --\
+                   (DELAY clocks)            |               XOR --> OR per group --> mismatch[g]
+   shadow_data ----------------------------- +--> force 1 --/            |       (gated by enable)
+                                             ^                           |
+                            inject mask -----+   self-test <-------------+--> ERROR, SYNDROME
+                                                 (group g, bit b)               lockstep_error
+                                                   ST_* registers, selftest_error
+
+Parameters
+----------
+
+=================  =============  ===========================================================
+parameter          default        meaning
+=================  =============  ===========================================================
+``GROUPS``         4              number of compare groups, 1..8 (``GroupsMax``)
+``GROUP_WIDTHS``   8, 8, 8, 8     packed list, type ``group_widths_t`` (``logic [7:0][7:0]``):
+                                  entry g (bits [8g+7:8g]) is the width of group g,
+                                  1..255; entries at and above ``GROUPS`` must be 0
+``DELAY``          2              clocks by which the master side is delayed, 1..15
+=================  =============  ===========================================================
+
+The compared word has ``TOTAL_WIDTH`` = the sum of the group widths, at most
+1,024 bits. Group g occupies ``[OFFSET(g) +: WIDTH(g)]`` of ``master_data`` and
+``shadow_data``, with ``OFFSET(0)`` = 0 and ``OFFSET(g+1)`` = ``OFFSET(g)`` +
+``WIDTH(g)``: group 0 is at the least significant end. A parameter outside its
+range stops elaboration with an error. The package functions
+``total_width`` and ``group_offset`` compute both.
+
+Ports
+-----
+
+==================  ===============  ==========  ============================================
+port                width            domain      meaning
+==================  ===============  ==========  ============================================
+``clk``             1                clk         clock of both sides and of the register port
+``rst_n``           1                async       comparator reset, active low
+``reg_addr``        4                clk         register port (`Register port`_)
+``reg_wdata``       8                clk
+``reg_write``       1                clk
+``reg_read``        1                clk
+``reg_rdata``       8                clk
+``master_rst_n``    1                async       the master side's reset, active low
+``shadow_rst_n``    1                async       the shadow side's reset, active low
+``master_data``     ``TOTAL_WIDTH``  clk         the master side's outputs, by group
+``shadow_data``     ``TOTAL_WIDTH``  clk         the shadow side's outputs, by group
+``lockstep_error``  1                clk         a mismatch was seen; latched until ``rst_n``
+``selftest_error``  1                clk         a self-test failed; latched until ``rst_n``
+==================  ===============  ==========  ============================================
+
+``lockstep_error`` and ``selftest_error`` are flop outputs. ``master_data`` and
+``shadow_data`` are synchronous to ``clk``; ``master_data`` is registered
+on entry (the delay line), ``shadow_data`` feeds the compare logic directly.
+Each of the three resets passes its own ``reset_sync``: the comparator's view
+of a side's reset is the side's own conditioned reset when the side conditions
+the same pin with the same wrapper, as ``overseer_seq_top`` does.
+
+Registers
+---------
+
+Register port address width 4. Unlisted bits read 0 and ignore writes;
+addresses 0x6 and above read 0. No read has a side effect.
+
+======  ============  ======  ======  ===================================================
+addr    name          access  reset   contents
+======  ============  ======  ======  ===================================================
+0x0     ID            R       0x4C    block identity (``LockstepId``)
+0x1     CTRL          W       \-      [0] ST_START: 1 starts a self-test (below); reads 0
+0x2     STATUS        R       0x00    see below
+0x3     SYNDROME      R       0x00    bit g: group g differed in the first mismatch clock;
+                                      set with ERROR, held until ``rst_n``
+0x4     ST_SYNDROME   R       0x00    bit g: an injection into group g was not detected,
+                                      by any self-test since ``rst_n``
+0x5     CONFIG        R       param   [3:0] ``GROUPS``, [7:4] ``DELAY``
+======  ============  ======  ======  ===================================================
+
+STATUS:
+
+=====  =============  =====================================================================
+bit    name           meaning
+=====  =============  =====================================================================
+0      COMPARING      the comparison is enabled in this clock (`Enable`_)
+1      ERROR          ``lockstep_error``
+2      ST_BUSY        a self-test is running
+3      ST_DONE        the last self-test ran to its end; cleared by an accepted ST_START
+4      ST_LAST_FAIL   the last self-test had an undetected injection; cleared by an
+                      accepted ST_START
+5      ST_ABORT       the last self-test was abandoned because COMPARING fell; cleared by
+                      an accepted ST_START
+6      ST_ERROR       ``selftest_error``: a self-test has failed since ``rst_n``
+7      \-             0
+=====  =============  =====================================================================
+
+After a passing self-test STATUS reads ST_DONE = 1 with ST_LAST_FAIL = 0 and
+ST_ABORT = 0; software that starts a self-test and does not see ST_DONE
+within ``TOTAL_WIDTH`` + 1 clocks treats it as a failure.
+
+Enable
+------
+
+The comparison is enabled in clock c (COMPARING = 1) exactly when
+
+* the comparator's conditioned reset and the master's conditioned reset were
+  both 0 in each of the clocks c - ``DELAY`` .. c, and
+* the shadow's conditioned reset is 0 in clock c.
+
+So the first compared clock is the first clock in which the delay line holds
+only master outputs from after the master's reset, and the shadow is running.
+A saturating counter of the clocks since the master's (and the comparator's)
+reset release implements the first condition. When either side enters reset,
+COMPARING falls in the first clock of that reset (for the master: before its
+last pre-reset outputs have left the delay line; they are not compared).
+
+A reset that reaches one side only is not a mismatch while that side is in
+reset; once comparison resumes, the sides' different states are.
+
+Compare and error latch
+-----------------------
+
+In each clock the comparator forms, from ``master_q`` (``master_data`` of
+``DELAY`` clocks earlier) and ``shadow_data``:
+
+* ``mismatch[g]`` = COMPARING and (``master_q`` /= ``shadow_data`` on any bit
+  of group g, after the self-test's injection below);
+* the *real* mismatch: ``mismatch`` without the group being injected into by
+  a self-test in this clock (all groups when no self-test runs).
+
+At the edge ending clock c, if ERROR = 0 and the real mismatch is not 0,
+ERROR := 1 and SYNDROME := the real mismatch of clock c. ERROR and SYNDROME
+then hold until ``rst_n``; later mismatches change nothing, so the syndrome
+names the groups where the divergence first became visible, not those it
+spread to afterwards.
+
+Latency, in clocks, from a difference on a side's output to ``lockstep_error``:
+
+===========================================  ===================================
+difference                                   ``lockstep_error`` = 1 from
+===========================================  ===================================
+``shadow_data`` differs in clock c           clock c + 1
+``master_data`` differs in clock c           clock c + ``DELAY`` + 1
+===========================================  ===================================
+
+(with COMPARING = 1 in the compared clock, c or c + ``DELAY``). A difference
+lasting one clock is enough.
+
+Self-test
+---------
+
+A CTRL write with ST_START = 1 in clock s is *accepted* when COMPARING = 1 and
+ST_BUSY = 0 in clock s; otherwise it is ignored. An accepted start clears
+ST_DONE, ST_LAST_FAIL and ST_ABORT and sets ST_BUSY at the edge ending clock s.
+
+The self-test then walks a single injected difference over every bit of the
+compared word, group 0 first, LSB first within a group: in clock s + 1 + k it
+injects into bit k of the word (bit b of group g, k = ``OFFSET(g)`` + b). The
+injection forces the master operand of that bit to 0 and the shadow operand to
+1, so the difference exists whatever the sides output. The expected group is
+taken from the self-test's own group counter, not from the injection mask.
+
+At the edge ending each injection clock:
+
+* if COMPARING = 0 in that clock: the self-test is abandoned, ST_BUSY := 0,
+  ST_ABORT := 1, and that clock is not judged;
+* else if ``mismatch[g]`` = 0 for the expected group g: ST_SYNDROME[g] := 1,
+  ST_LAST_FAIL := 1, ST_ERROR := 1 (``selftest_error`` from the next clock);
+* after the last bit (k = ``TOTAL_WIDTH`` - 1): ST_BUSY := 0, ST_DONE := 1.
+
+So ST_BUSY = 1 in clocks s + 1 .. s + ``TOTAL_WIDTH`` and ST_DONE = 1 from
+clock s + ``TOTAL_WIDTH`` + 1. Real mismatches in the other groups are
+latched as ERROR during the self-test as at any other time.
+
+What the self-test covers, and what it cannot catch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+It covers, for every bit, the path from the operands' XOR through the group's
+OR tree and the enable gate to the group's mismatch signal: a stuck-at-0 on any
+of them (a bit or a group that could never report a difference) fails it, as
+does a stuck-at-0 of COMPARING during the self-test (seen as ST_ABORT, or a
+start that is never accepted). It cannot catch:
+
+* faults in ERROR, SYNDROME and the ``lockstep_error`` output (the self-test
+  records into its own registers, so as not to raise the error it tests);
+* faults in the self-test's own verdict that report a pass (its registers,
+  ST_* outputs, ``selftest_error`` stuck at 0);
+* a mismatch signal stuck at 1: it passes the self-test, and raises ERROR as
+  soon as COMPARING = 1;
+* faults in the delay line and the wiring of either side up to the
+  comparator's operands: they show as real mismatches when the data moves,
+  not in the self-test; a delay-line bit stuck at the value the shadow also
+  shows is never seen;
+* common-cause faults that make both sides wrong in the same way (clock,
+  reset, a shared input stage, as in the pair below), and anything after the
+  master's outputs (pins, pads);
+* a real difference in the injected group during its injection clock (that
+  group's real mismatch is not seen in that clock; a difference that lasts is
+  latched in the next clock). A one-clock difference in that group, in that
+  clock, is missed.
+
+Reset
+-----
+
+``rst_n`` clears ERROR, SYNDROME, the self-test (ST_BUSY = 0) and every ST_*
+register, and the enable counter. The delay line is a data pipeline and is
+not reset; the enable rule never compares its contents from before a reset.
+``master_rst_n`` and ``shadow_rst_n`` affect only COMPARING; a side reset
+during a self-test abandons it (ST_ABORT).
+
+overseer_seq_lockstep
+=====================
+
+::
+
+   rst_n --> reset_sync --+--------------------------------------> pair_rst_n
+                          +--> sync_2ff --> delay (DELAY-2) -----> shadow rst_n
+   uart_rxd, irq,
+   boot_halt --> sync_2ff (shared) --+---------------------------> master
+                                     +--> delay (DELAY) ---------> shadow
+   field_wr_*, rom_data -------------+---------------------------> master
+                                     +--> delay (DELAY) ---------> shadow
+
+        +-----------------------+                     +-----------------------+
+        | u_master              |                     | u_shadow              |
+        | overseer_seq_top      |                     | overseer_seq_top      |
+        +-----------------------+                     +-----------------------+
+          | all outputs --> pins                        | all outputs
+          +--> master_data --> lockstep_cmp <-- shadow_data
+                               (pair_rst_n, master: pair_rst_n, shadow: shadow rst_n)
+                                 --> reg_*, lockstep_error, selftest_error
+
+Parameters
+----------
+
+=============  ========  =======================================================
+parameter      default   meaning
+=============  ========  =======================================================
+``RAM_BANKS``  2         passed to both copies (the sequencer's parameters)
+``BAUD_DIV``   20        passed to both copies
+``DELAY``      2         shadow lag and comparator delay, 2..15
+=============  ========  =======================================================
+
+Ports
+-----
+
+Every port of ``overseer_seq_top``, with the same name, width and meaning
+(the sequencer's port table), plus:
+
+==================  =====  ===================================================
+port                width  meaning
+==================  =====  ===================================================
+``reg_addr``        4      the comparator's register port, on ``clk``
+``reg_wdata``       8
+``reg_write``       1
+``reg_read``        1
+``reg_rdata``       8
+``lockstep_error``  1      ``lockstep_cmp``'s ``lockstep_error``
+``selftest_error``  1      ``lockstep_cmp``'s ``selftest_error``
+==================  =====  ===================================================
+
+Only ``u_master`` drives the sequencer's output pins. ``u_shadow``'s outputs
+go only to the comparator.
+
+Inputs to the two copies
+------------------------
+
+The shadow must see, DELAY clocks later, exactly the sequence of values the
+master sees, at every flop, reset included. A delay register cannot sample an
+asynchronous pin (it could go metastable and resolve differently from the
+master's own synchronizer), so each asynchronous input is synchronized once,
+in the pair, and both copies take the synchronized value:
+
+=======================  ==================================  ==========================================
+input                    master gets                         shadow gets
+=======================  ==================================  ==========================================
+``rst_n``                ``pair_rst_n`` = the pair's          ``pair_rst_n`` through a ``sync_2ff``, then
+                         ``reset_sync`` output (asserted at   ``DELAY`` - 2 delay registers
+                         once, released at the 2nd edge)
+``uart_rxd``,            the pair's ``sync_2ff`` output       the same, through ``DELAY`` delay registers
+``irq``, ``boot_halt``   (reset values 1, 0, 1, reset by
+                         ``pair_rst_n``)
+``field_wr_addr``,       the pin                              the pin through ``DELAY`` delay registers
+``field_wr_data``,
+``field_wr_strobe``
+``rom_data``             the pin                              the pin through ``DELAY`` delay registers
+=======================  ==================================  ==========================================
+
+* Each copy still has its own synchronizers inside; on an already synchronous
+  input they are plain delays, the same in both copies.
+* ``rom_data``: the memory is addressed only by the master. The shadow's
+  ``rom_addr`` in clock c equals the master's in clock c - ``DELAY``, so the
+  word the memory returned in clock c - ``DELAY`` is what the shadow's own
+  address would read, for the asynchronous and the one-clock synchronous
+  memory alike. A word written by the master (``rom_we``) is seen by the
+  shadow ``DELAY`` clocks later, as by the master.
+* Reset: ``pair_rst_n`` is asserted asynchronously, so the shadow's path
+  starts with a ``sync_2ff`` (this is why ``DELAY`` >= 2). Release is
+  synchronous and exact: the shadow leaves reset ``DELAY`` clocks after the
+  master. Assertion reaches the shadow ``DELAY`` clocks after the master (one
+  more if the pin falls at a sampling edge); the comparator is in reset then,
+  so this is never compared.
+* The delay registers and the shadow's reset path are data pipelines and are
+  not reset (a reset would cut clocks out of the shadow's sequence); they are
+  flushed within ``DELAY`` clocks of any pin change.
+
+The comparator gets ``rst_n`` = ``pair_rst_n``, ``master_rst_n`` =
+``pair_rst_n`` and ``shadow_rst_n`` = the shadow's reset input, so its three
+conditioned resets equal the comparator's own, the master's and the shadow's
+internal resets clock for clock.
+
+Timing after the pin reset, counting the first rising edge of ``clk`` after
+``rst_n`` rises as edge 1 (no metastability):
+
+=========================================================  =====================
+event                                                      edge
+=========================================================  =====================
+``pair_rst_n`` rises                                       2
+master's internal reset and the comparator's reset fall    4
+shadow's internal reset falls                              4 + ``DELAY``
+COMPARING = 1 from the clock after edge                    4 + ``DELAY``
+=========================================================  =====================
+
+The master therefore sees every asynchronous input two clocks later than a
+bare ``overseer_seq_top`` (the pair's synchronizer plus its own), and leaves
+reset two clocks later; the field port and ``rom_data`` have no extra
+latency. The register port works from the clock after edge 4.
+
+Compare groups
+--------------
+
+``GROUPS`` = 5, ``DELAY`` as the pair's. Bit 0 of each group is the least
+significant bit of its first signal.
+
+=====  ===================  =====  ========================================================
+group  name                 width  signals, LSB first
+=====  ===================  =====  ========================================================
+0      ``GroupRomBus``      27     ``rom_addr[10:0]``, ``rom_re``, ``rom_we``,
+                                   ``rom_wdata[13:0]``
+1      ``GroupUart``        1      ``uart_txd``
+2      ``GroupMmioValue``   80     ``mmio_value[79:0]``
+3      ``GroupMmioEvent``   21     ``mmio_write_event[9:0]``, ``mmio_read_event[9:0]``,
+                                   ``field_wr_lost``
+4      ``GroupStatus``      6      ``core_running``, ``core_halted``, ``core_faulted``,
+                                   ``fault_code[2:0]``
+=====  ===================  =====  ========================================================
+
+``TOTAL_WIDTH`` = 135, so a self-test takes 135 clocks. CONFIG reads
+``{DELAY, 4'd5}`` (0x25 at the default).
+
+Synthesis
+---------
+
+Both copies keep their hierarchy (``keep_hierarchy`` on ``u_master`` and
+``u_shadow``), so that synthesis cannot merge logic across them and the
+layout holds two separate copies. ``make elab`` synthesizes the pair with
+the hierarchy kept, prints the cell count of each copy, and fails unless both
+copies are present as separate instances with the same, non-zero count.
+
+What the pair does not cover
+----------------------------
+
+* The shared stage: the pair's ``reset_sync`` and ``sync_2ff`` feed both
+  copies, so a fault there is common to both and not detected; so are the
+  clock and faults on the input pins.
+* The output pins come from the master only; a fault between the master's
+  outputs and the pins is not seen.
+* A fault in the shadow's input delay registers makes the shadow diverge and
+  is reported as a mismatch, like a fault in the shadow itself.
+
+Checkers and formal
+===================
+
+``lockstep_cmp_checker`` (bound to ``lockstep_cmp``) and
+``reg_port_checker`` assert, among others:
+
+* ERROR rises exactly when the real mismatch of the previous clock is not 0,
+  SYNDROME takes it then, and neither changes afterwards until ``rst_n``;
+* COMPARING follows the enable rule above;
+* ST_BUSY lasts ``TOTAL_WIDTH`` clocks unless abandoned; the injection mask
+  has exactly one bit set while ST_BUSY = 1 and none otherwise, and that bit
+  lies in the expected group;
+* ST_ERROR is set exactly when an injection clock with COMPARING = 1 saw no
+  mismatch in the expected group, and never falls.
+
+``overseer_seq_lockstep_checker`` asserts that the pins equal the master's
+outputs and, ``DELAY`` clocks after each clock, that the shadow's inputs
+equal the master's inputs of that clock.
+
+SymbiYosys proves on ``lockstep_cmp`` with its delay line (``formal/lockstep``,
+k-induction), with the register port, ``master_rst_n`` and ``rst_n`` free
+after an initial comparator reset, ``master_data`` free, and the harness
+driving ``shadow_data`` and ``shadow_rst_n`` with ``master_data`` and
+``master_rst_n`` delayed by ``DELAY``: ``lockstep_error`` and
+``selftest_error`` never rise, and the injection mask is one-hot within the
+expected group while ST_BUSY = 1. The same properties are concurrent
+assertions in the checker.
+
+Tests (from this chapter)
+=========================
+
+On models written from this chapter: the pair runs the sequencer's top-level
+command bench and a random program without a false mismatch, from random
+initial state; a single-flop fault forced on an output flop of the shadow and
+of the master, in each group, is detected within the latencies above with the
+group's syndrome; a stuck output; the self-test's pass path (timing of
+ST_BUSY and ST_DONE) and its fail path (a forced stuck mismatch signal) and
+abandon path; reset in operation; the enable timing at ``DELAY`` - 1,
+``DELAY`` and ``DELAY`` + 1 clocks around the shadow's release;
+``lockstep_cmp`` alone with other ``GROUPS`` and ``DELAY`` values.
+
+Known issues
+============
+
+* The self-test's blind spots are listed in `What the self-test covers, and
+  what it cannot catch`_; the pair's in `What the pair does not cover`_.
+* The pair adds two clocks of latency on every asynchronous input and on the
+  reset release of the master, compared with a bare ``overseer_seq_top``.
+* ``GROUP_WIDTHS`` is a packed list with a fixed maximum of 8 groups of at
+  most 255 bits each.
