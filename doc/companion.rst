@@ -21,6 +21,9 @@ block                       does                                       chapter
 ``overseer_icap``           debounced, timestamped input capture with  `Debounced input capture`_
                             one interrupt output per channel, for the
                             sequencer's IRQ pins
+``lockstep_cmp``,           compares two copies of a block, one        `Lockstep comparator`_
+``overseer_seq_lockstep``   delayed, in groups, with a self-test; the
+                            pair of sequencers built on it
 ==========================  =========================================  ==========================
 
 Register port
