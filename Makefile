@@ -11,6 +11,14 @@ BRIDGE_TOP := mmio_bridge
 BRIDGE_LIST := rtl/mmio_bridge/mmio_bridge.f
 BRIDGE_CHECK_LIST := rtl/mmio_bridge/check.f
 BRIDGE_SMALL := -GTARGETS=1 -GRETRY_LIMIT=0
+LOCKSTEP_TOP := lockstep_cmp
+LOCKSTEP_LIST := rtl/lockstep/lockstep.f
+LOCKSTEP_CHECK_LIST := rtl/lockstep/check.f
+LOCKSTEP_SMALL := -GGROUPS=1 -GDELAY=1 -GGROUP_WIDTHS=1
+PAIR_TOP := overseer_seq_lockstep
+PAIR_LIST := rtl/lockstep/seq_lockstep.f
+PAIR_CHECK_LIST := rtl/lockstep/seq_check.f
+PAIR_WAIVERS := rtl/lint/verilator.vlt rtl/lockstep/lockstep.vlt
 SV_FILES := $(shell find rtl tests formal -name '*.sv' | sort)
 JOBS ?= $(shell nproc)
 
@@ -30,6 +38,12 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(WDT_TOP) -f $(WDT_LIST)
 	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
+	verilator --lint-only -Wall --top-module $(LOCKSTEP_TOP) -f $(LOCKSTEP_LIST) -f $(LOCKSTEP_CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(LOCKSTEP_TOP) -f $(LOCKSTEP_LIST) -f $(LOCKSTEP_CHECK_LIST) $(LOCKSTEP_SMALL)
+	verilator --lint-only -Wall --top-module $(LOCKSTEP_TOP) -f $(LOCKSTEP_LIST)
+	verilator --lint-only -Wall --top-module $(PAIR_TOP) $(PAIR_WAIVERS) -f $(PAIR_LIST) -f $(PAIR_CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(PAIR_TOP) $(PAIR_WAIVERS) -f $(PAIR_LIST) -f $(PAIR_CHECK_LIST) -GDELAY=3
+	verilator --lint-only -Wall --top-module $(PAIR_TOP) $(PAIR_WAIVERS) -f $(PAIR_LIST)
 
 lint-slang:
 	slang --top $(TOP) -Werror -f $(RTL_LIST) -f $(CHECK_LIST)
@@ -38,6 +52,12 @@ lint-slang:
 	slang --top $(WDT_TOP) -Werror -f $(WDT_LIST)
 	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
 	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
+	slang --top $(LOCKSTEP_TOP) -Werror -f $(LOCKSTEP_LIST) -f $(LOCKSTEP_CHECK_LIST)
+	slang --top $(LOCKSTEP_TOP) -Werror -f $(LOCKSTEP_LIST) -f $(LOCKSTEP_CHECK_LIST) $(LOCKSTEP_SMALL)
+	slang --top $(LOCKSTEP_TOP) -Werror -f $(LOCKSTEP_LIST)
+	slang --top $(PAIR_TOP) -Werror -f $(PAIR_LIST) -f $(PAIR_CHECK_LIST)
+	slang --top $(PAIR_TOP) -Werror -f $(PAIR_LIST) -f $(PAIR_CHECK_LIST) -GDELAY=3
+	slang --top $(PAIR_TOP) -Werror -f $(PAIR_LIST)
 
 lint-format:
 	@status=0; for file in $(SV_FILES); do \

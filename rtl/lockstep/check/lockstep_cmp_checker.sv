@@ -1,0 +1,171 @@
+// lockstep_cmp_checker: the enable rule, the error latch and its syndrome,
+// and the self-test's injection, timing and verdict, as the specification
+// states them. The first edge, which may come before reset, is not checked.
+module lockstep_cmp_checker
+  import lockstep_pkg::*;
+#(
+    parameter int unsigned   GROUPS       = 4,
+    parameter group_widths_t GROUP_WIDTHS = DefaultGroupWidths,
+    parameter int unsigned   DELAY        = 2,
+    parameter int unsigned   TOTAL_WIDTH  = 32
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   master_rst,
+    input logic                   shadow_rst,
+    input logic                   comparing,
+    input logic [TOTAL_WIDTH-1:0] mask,
+    input logic [     GROUPS-1:0] expected,
+    input logic [     GROUPS-1:0] detected,
+    input logic                   error,
+    input logic [     GROUPS-1:0] syndrome,
+    input logic                   st_start,
+    input logic                   st_busy,
+    input logic                   st_done,
+    input logic                   st_last_fail,
+    input logic                   st_abort,
+    input logic                   st_error,
+    input logic [     GROUPS-1:0] st_syndrome
+);
+
+  // Consecutive clocks before this one without a comparator or master reset.
+  int unsigned quiet_clocks;
+  bit [7:0] edges_seen;
+  bit [10:0] busy_clocks;  // clocks of the running self-test before this one
+  bit started;
+  bit history_valid;
+  logic [GROUPS-1:0] real_mismatch;
+  logic st_miss;
+
+  initial begin
+    quiet_clocks = 0;
+    edges_seen   = '0;
+    busy_clocks  = '0;
+  end
+
+  always @(posedge clk) begin
+    quiet_clocks <= (rst || master_rst) ? 0 : quiet_clocks + 1;
+    if (edges_seen != 8'hFF) begin
+      edges_seen <= edges_seen + 1'b1;
+    end
+    busy_clocks <= st_busy ? busy_clocks + 1'b1 : '0;
+  end
+
+  assign started       = edges_seen != 0;
+  assign history_valid = edges_seen > 8'(DELAY);
+  assign real_mismatch = detected & ~expected;
+  assign st_miss       = st_busy && comparing && ((detected & expected) == '0);
+
+  a_enable_rule :
+  assert property (@(posedge clk) disable iff (!history_valid)
+    comparing == (!rst && !master_rst && !shadow_rst && (quiet_clocks >= DELAY)))
+  else $error("lockstep_cmp: COMPARING does not follow the enable rule");
+
+  a_no_mismatch_when_disabled :
+  assert property (@(posedge clk) disable iff (!started) !comparing |-> detected == '0)
+  else $error("lockstep_cmp: mismatch reported while not comparing");
+
+  a_error_rises :
+  assert property (@(posedge clk) disable iff (rst || !started)
+    !error && (real_mismatch != '0) |=> error && (syndrome == $past(
+      real_mismatch
+  )))
+  else $error("lockstep_cmp: a real mismatch did not latch ERROR with its syndrome");
+
+  a_error_cause :
+  assert property (@(posedge clk) disable iff (rst || !started)
+    !error && (real_mismatch == '0) |=> !error)
+  else $error("lockstep_cmp: ERROR without a real mismatch");
+
+  a_error_held :
+  assert property (@(posedge clk) disable iff (rst || !started) error |=> error && $stable(
+      syndrome
+  ))
+  else $error("lockstep_cmp: ERROR or SYNDROME changed before reset");
+
+  a_reset_clears :
+  assert property (@(posedge clk) disable iff (!started)
+    rst |=> !error && (syndrome == '0) && !st_busy && !st_error && (st_syndrome == '0))
+  else $error("lockstep_cmp: reset did not clear the error and self-test state");
+
+  a_idle_no_injection :
+  assert property (@(posedge clk) disable iff (rst || !started)
+    !st_busy |-> (mask == '0) && (expected == '0))
+  else $error("lockstep_cmp: injection outside a self-test");
+
+  a_one_injection :
+  assert property (@(posedge clk) disable iff (rst || !started) st_busy |-> $onehot(
+      mask
+  ) && $onehot(
+      expected
+  ))
+  else $error("lockstep_cmp: a self-test clock without exactly one injected bit");
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam int unsigned Offset = group_offset(GROUP_WIDTHS, g);
+    localparam int unsigned Width = int'(GROUP_WIDTHS[g]);
+    a_injection_in_group :
+    assert property (@(posedge clk) disable iff (rst || !started)
+      st_busy && expected[g] |-> (mask[Offset+:Width] != '0))
+    else $error("lockstep_cmp: injected bit outside the expected group %0d", g);
+  end
+
+  a_start_accepted :
+  assert property (@(posedge clk) disable iff (rst || !started)
+    st_start && comparing && !st_busy |=> st_busy && !st_done && !st_last_fail && !st_abort)
+  else $error("lockstep_cmp: an acceptable self-test start was not taken");
+
+  a_start_ignored :
+  assert property (@(posedge clk) disable iff (rst || !started)
+    st_start && !comparing && !st_busy |=> !st_busy)
+  else $error("lockstep_cmp: a self-test started while not comparing");
+
+  a_self_test_runs :
+  assert property (@(posedge clk) disable iff (rst || !started)
+    st_busy && comparing && (busy_clocks != 11'(TOTAL_WIDTH - 1)) |=> st_busy)
+  else $error("lockstep_cmp: self-test ended before the last bit");
+
+  a_self_test_ends :
+  assert property (@(posedge clk) disable iff (rst || !started)
+    st_busy && comparing && (busy_clocks == 11'(TOTAL_WIDTH - 1)) |=> !st_busy && st_done)
+  else $error("lockstep_cmp: self-test did not end after TOTAL_WIDTH clocks");
+
+  a_self_test_abandoned :
+  assert property (@(posedge clk) disable iff (rst || !started)
+    st_busy && !comparing |=> !st_busy && st_abort && !st_done)
+  else $error("lockstep_cmp: self-test not abandoned when comparison stopped");
+
+  a_miss_fails :
+  assert property (@(posedge clk) disable iff (rst || !started)
+    st_miss |=> st_error && st_last_fail && ((st_syndrome & $past(
+      expected
+  )) != '0))
+  else $error("lockstep_cmp: an undetected injection did not fail the self-test");
+
+  a_fail_cause :
+  assert property (@(posedge clk) disable iff (rst || !started) !st_error && !st_miss |=> !st_error)
+  else $error("lockstep_cmp: self-test error without an undetected injection");
+
+  a_fail_held :
+  assert property (@(posedge clk) disable iff (rst || !started)
+    st_error |=> st_error && ((st_syndrome & $past(
+      st_syndrome
+  )) == $past(
+      st_syndrome
+  )))
+  else $error("lockstep_cmp: self-test error or its syndrome cleared before reset");
+
+  c_comparing :
+  cover property (@(posedge clk) disable iff (rst) $rose(comparing));
+  c_error :
+  cover property (@(posedge clk) disable iff (rst) $rose(error));
+  c_error_in_self_test :
+  cover property (@(posedge clk) disable iff (rst) st_busy && $rose(error));
+  c_self_test_done :
+  cover property (@(posedge clk) disable iff (rst) $rose(st_done));
+  c_self_test_fail :
+  cover property (@(posedge clk) disable iff (rst) $rose(st_error));
+  c_self_test_abort :
+  cover property (@(posedge clk) disable iff (rst) $rose(st_abort));
+
+endmodule
