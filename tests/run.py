@@ -91,9 +91,12 @@ def run_one(bench):
 
     runner = get_runner("verilator")
     build_dir = BUILD / bench.name
+    sources = [source for path in bench.file_lists for source in file_list(path)] + [
+        REPO / source for source in bench.sources]
+    # Verilator control files first: the runner takes the language from the last source.
+    sources.sort(key=lambda path: Path(path).suffix != ".vlt")
     runner.build(
-        sources=[source for path in bench.file_lists for source in file_list(path)]
-        + [REPO / source for source in bench.sources],
+        sources=sources,
         hdl_toplevel=bench.toplevel,
         build_args=VERILATOR_ARGS,
         parameters=bench.parameters,

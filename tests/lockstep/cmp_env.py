@@ -1,0 +1,145 @@
+"""Bench environment for lockstep_cmp on its flat top: the clock, the three reset pins,
+the two data sides and the register port driven clock by clock, and every output
+compared with the clock-level model of tests/model in every clock.
+
+Inputs for clock c are driven at its falling edge and hold until the next one, so the
+value at the edge ending clock c is the one driven; outputs are read after the drive, in
+the same clock, where the register port's read data is valid."""
+
+import os
+import random
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+from model import lockstep_model as lm
+from model.reg_port import PortSample, check_clock
+
+CLOCK_PS = 27126
+
+
+def bench_widths():
+    return [int(width) for width in os.environ["LOCKSTEP_WIDTHS"].split(",")]
+
+
+def bench_delay():
+    return int(os.environ["LOCKSTEP_DELAY"])
+
+
+class CmpEnv:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = lm.LockstepCmpModel(bench_widths(), bench_delay())
+        self.total = self.model.total
+        self.delay = self.model.delay
+        self.clock_index = 0
+        self.pins = {"rst_n": 0, "master_rst_n": 0, "shadow_rst_n": 0}
+        # Master words of the last clocks, so that the shadow may repeat them DELAY later.
+        self.master_history = []
+        self.log = []  # ClockOutputs per clock, as checked
+        # Writes to planted-fault nets, applied with the inputs of the next clock.
+        self.pending = []
+
+    async def start(self):
+        """Every reset pin low with a real falling edge before the first clock edge, so
+        that the reset conditioners are cleared whatever their initial state."""
+        dut = self.dut
+        self.drive_port(0, 0, 0, 0)
+        dut.master_data.value = 0
+        dut.shadow_data.value = 0
+        for level in (1, 0):
+            for name in self.pins:
+                getattr(dut, name).value = level
+            await Timer(1, unit="ns")
+        Clock(dut.clk, CLOCK_PS, unit="ps", impl="gpi").start(start_high=False)
+        await self.idle(4)
+
+    def drive_port(self, write, read, addr, wdata):
+        dut = self.dut
+        dut.reg_write.value = write
+        dut.reg_read.value = read
+        dut.reg_addr.value = addr
+        dut.reg_wdata.value = wdata
+
+    def word(self):
+        return self.rng.getrandbits(self.total)
+
+    def lagged_master(self):
+        """The master word of DELAY clocks ago (random before there is one)."""
+        if len(self.master_history) >= self.delay:
+            return self.master_history[-self.delay]
+        return self.word()
+
+    async def clock(self, master=None, shadow=None, write=0, read=0, addr=0, wdata=0,
+                    **pins):
+        """One clock. master: the master word (default random); shadow: the shadow word
+        (default the master word of DELAY clocks ago, i.e. no difference). Returns the
+        checked outputs of this clock."""
+        dut = self.dut
+        self.pins.update(pins)
+        if master is None:
+            master = self.word()
+        if shadow is None:
+            shadow = self.lagged_master()
+        await FallingEdge(dut.clk)
+        for action in self.pending:
+            action()
+        self.pending.clear()
+        for name, level in self.pins.items():
+            getattr(dut, name).value = level
+        dut.master_data.value = master
+        dut.shadow_data.value = shadow
+        self.drive_port(write, read, addr, wdata)
+        await ReadOnly()
+        expected = self.model.clock(master_data=master, shadow_data=shadow, write=write,
+                                    read=read, addr=addr, wdata=wdata, **self.pins)
+        where = f"clock {self.clock_index}"
+        rdata = int(dut.reg_rdata.value)
+        check_clock(PortSample(addr, wdata, write, read, rdata), where)
+        if expected.rdata is not None:
+            assert rdata == expected.rdata, (
+                f"{where}: read of {addr:#x} gives {rdata:#04x}, model {expected.rdata:#04x}")
+        for name in ("lockstep_error", "selftest_error"):
+            modelled = getattr(expected, name)
+            actual = int(getattr(dut, name).value)
+            if modelled is not None:
+                assert actual == modelled, f"{where}: {name} = {actual}, model {modelled}"
+        self.master_history = self.master_history[-self.delay:] + [master]
+        self.clock_index += 1
+        self.log.append(expected)
+        return expected
+
+    async def idle(self, clocks, **kwargs):
+        for _ in range(clocks):
+            await self.clock(**kwargs)
+
+    async def read(self, addr, **kwargs):
+        """A read strobe; returns the value read (already checked against the model)."""
+        await self.clock(read=1, addr=addr, **kwargs)
+        return int(self.dut.reg_rdata.value)
+
+    async def write(self, addr, wdata, **kwargs):
+        return await self.clock(write=1, addr=addr, wdata=wdata, **kwargs)
+
+    async def status(self, **kwargs):
+        return await self.read(lm.REG_STATUS, **kwargs)
+
+    async def release(self, order=("rst_n", "master_rst_n", "shadow_rst_n"), gaps=(0, 0)):
+        """Release the reset pins in the given order with gaps clocks between them."""
+        self.pins[order[0]] = 1
+        for name, gap in zip(order[1:], gaps):
+            await self.idle(gap)
+            self.pins[name] = 1
+
+    async def reset_all(self, clocks=3):
+        for name in self.pins:
+            self.pins[name] = 0
+        await self.idle(clocks)
+
+    async def until_comparing(self, limit=64):
+        """Clocks of STATUS reads until COMPARING = 1."""
+        for _ in range(limit):
+            if await self.status() & lm.STATUS_COMPARING:
+                return
+        raise AssertionError("COMPARING never rose")

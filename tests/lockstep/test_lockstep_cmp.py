@@ -1,0 +1,349 @@
+"""Unit tests of lockstep_cmp against the clock-level model: the register map, the enable
+timing around each side's reset release, the latency and syndrome of a difference on
+either side in every group, the self-test's pass, abandon and fail paths, reset in
+operation, and random sequences. Every output is compared with the model in every clock;
+the tests add the specification's figures (latencies, self-test length) on top."""
+
+import cocotb
+from cocotb.handle import Force, Release
+
+from cmp_env import CmpEnv
+from model import lockstep_model as lm
+
+RESET_NAMES = ("rst_n", "master_rst_n", "shadow_rst_n")
+
+
+async def started(dut, seed):
+    env = CmpEnv(dut, seed)
+    await env.start()
+    await env.release()
+    await env.until_comparing()
+    return env
+
+
+def flip(env, group, bit):
+    return 1 << (env.model.offsets[group] + bit)
+
+
+async def error_clock_after(env, clocks_limit):
+    """Clocks (from 1) until lockstep_error reads 1."""
+    for count in range(1, clocks_limit + 1):
+        outputs = await env.clock()
+        if outputs.lockstep_error:
+            return count
+    return None
+
+
+@cocotb.test()
+async def test_register_map(dut):
+    """ID, CONFIG, CTRL reads 0, unlisted addresses read 0, writes to read-only registers
+    change nothing, read data 0 outside a strobe (checked every clock), no read side
+    effect (every register read twice)."""
+    env = await started(dut, seed=1)
+    model = env.model
+    assert await env.read(lm.REG_ID) == lm.LOCKSTEP_ID
+    assert await env.read(lm.REG_CONFIG) == (model.delay << 4) | model.groups
+    for addr in range(16):
+        if addr != lm.REG_CTRL:
+            await env.write(addr, env.rng.randrange(256))
+    await env.write(lm.REG_CTRL, 0xFE)  # ST_START = 0: nothing starts
+    for addr in list(range(16)) * 2:
+        await env.read(addr)
+    status = await env.status()
+    assert status == lm.STATUS_COMPARING, f"STATUS {status:#04x}"
+    for addr in range(6, 16):
+        assert await env.read(addr) == 0
+
+
+@cocotb.test()
+async def test_enable_timing(dut):
+    """COMPARING in every clock around the releases: the shadow released DELAY - 1, DELAY
+    and DELAY + 1 clocks after the master, before it, the comparator released last, and
+    each side reset in operation (COMPARING falls in its first clock). A difference while
+    COMPARING = 0 is never latched."""
+    env = CmpEnv(dut, seed=2)
+    await env.start()
+    delay = env.delay
+    cases = [(("rst_n", "master_rst_n", "shadow_rst_n"), (0, max(0, delay + shift)))
+             for shift in (-1, 0, 1)]
+    cases += [(("shadow_rst_n", "rst_n", "master_rst_n"), (3, 0)),
+              (("master_rst_n", "shadow_rst_n", "rst_n"), (1, 2))]
+    seen_off_then_on = 0
+    for order, gaps in cases:
+        await env.reset_all()
+        await env.release(order, gaps)
+        states = []
+        for _ in range(delay + 8):
+            # Differences on every clock: none may latch before COMPARING.
+            await env.status(shadow=env.word())
+            states.append(env.log[-1].comparing)
+            if env.log[-1].comparing:
+                break
+        assert states[-1] == 1, f"{order} {gaps}: COMPARING never rose"
+        seen_off_then_on += states[0] == 0
+        assert await env.read(lm.REG_SYNDROME) == env.model.syndrome
+        await env.reset_all()  # clears the error that the differences latched
+        await env.release()
+        await env.until_comparing()
+    assert seen_off_then_on == len(cases)
+    # The shadow released exactly DELAY after the master: first compared clock.
+    await env.reset_all()
+    env.pins.update(rst_n=1, master_rst_n=1)
+    comparing = []
+    for clock in range(delay + 6):
+        if clock == delay:
+            env.pins["shadow_rst_n"] = 1
+        await env.status()
+        comparing.append(env.log[-1].comparing)
+    first = comparing.index(1)
+    # Released at clock DELAY, the shadow's conditioner releases 2 clocks later.
+    assert first == delay + lm.RESET_SYNC_CLOCKS, f"first compared clock {first}"
+    # A side reset in operation: COMPARING falls in its first clock.
+    for name in ("master_rst_n", "shadow_rst_n", "rst_n"):
+        await env.status()
+        env.pins[name] = 0
+        await env.status()
+        assert env.log[-1].comparing == 0, f"{name}: COMPARING still 1"
+        env.pins[name] = 1
+        await env.until_comparing()
+    assert int(dut.lockstep_error.value) == 0
+
+
+@cocotb.test()
+async def test_difference_latency(dut):
+    """A one-clock difference on one random bit of each group, on the shadow and on the
+    master side, raises lockstep_error after 1 and DELAY + 1 clocks with that group's
+    syndrome; later differences change nothing; rst_n clears both."""
+    env = await started(dut, seed=3)
+    rng = env.rng
+    for side in ("shadow", "master"):
+        for group in range(env.model.groups):
+            bit = rng.randrange(env.model.widths[group])
+            await env.idle(rng.randrange(1, 5))
+            if side == "shadow":
+                await env.clock(shadow=env.lagged_master() ^ flip(env, group, bit))
+                expected = 1
+            else:
+                word = env.word()
+                await env.clock(master=word)
+                # The shadow shows the true word DELAY clocks later; the master differed.
+                env.master_history[-1] = word ^ flip(env, group, bit)
+                expected = env.delay + 1
+            latency = await error_clock_after(env, env.delay + 4)
+            assert latency == expected, f"{side} group {group}: error after {latency} clocks"
+            assert await env.read(lm.REG_SYNDROME) == 1 << group
+            # Differences in every group afterwards do not change the syndrome.
+            await env.clock(shadow=~env.lagged_master() & ((1 << env.total) - 1))
+            assert await env.read(lm.REG_SYNDROME) == 1 << group
+            assert await env.status() & lm.STATUS_ERROR
+            env.pins["rst_n"] = 0
+            await env.idle(1)
+            env.pins["rst_n"] = 1
+            await env.until_comparing()
+            assert await env.read(lm.REG_SYNDROME) == 0
+    # Two groups in one clock: both in the syndrome.
+    if env.model.groups > 1:
+        first, second = rng.sample(range(env.model.groups), 2)
+        await env.clock(shadow=env.lagged_master() ^ flip(env, first, 0) ^ flip(env, second, 0))
+        await env.idle(1)
+        assert await env.read(lm.REG_SYNDROME) == (1 << first) | (1 << second)
+
+
+async def start_selftest(env):
+    outputs = await env.write(lm.REG_CTRL, lm.CTRL_ST_START)
+    assert outputs.comparing, "self-test started while not comparing"
+    return env.clock_index - 1  # the start clock s
+
+
+@cocotb.test()
+async def test_selftest_pass(dut):
+    """ST_BUSY exactly in clocks s + 1 .. s + TOTAL_WIDTH, ST_DONE from s + TOTAL_WIDTH + 1,
+    no error of either kind; a start while busy and a start while not comparing are
+    ignored; a real difference in another group during the self-test is latched; a
+    one-clock difference in the injected group in its injection clock is not (the
+    specification's blind spot)."""
+    env = await started(dut, seed=4)
+    total = env.total
+    start = await start_selftest(env)
+    busy_clocks = []
+    second_start = start + 1 + min(2, total - 1)
+    for _ in range(total + 2):
+        if env.clock_index == second_start:
+            # A second start while busy: ignored (checked by the model every clock).
+            await env.write(lm.REG_CTRL, lm.CTRL_ST_START)
+            continue
+        if await env.status() & lm.STATUS_ST_BUSY:
+            busy_clocks.append(env.clock_index - 1)
+    expected = [clock for clock in range(start + 1, start + total + 1) if clock != second_start]
+    assert busy_clocks == expected, (
+        f"ST_BUSY in clocks {busy_clocks[:3]}..{busy_clocks[-3:]}, start {start}")
+    status = await env.status()
+    assert status == lm.STATUS_COMPARING | lm.STATUS_ST_DONE, f"STATUS {status:#04x}"
+    assert await env.read(lm.REG_ST_SYNDROME) == 0
+    assert int(dut.selftest_error.value) == 0 and int(dut.lockstep_error.value) == 0
+
+    # Not comparing (master in reset): the start is ignored, ST_DONE stays.
+    env.pins["master_rst_n"] = 0
+    await env.idle(1)
+    await env.write(lm.REG_CTRL, lm.CTRL_ST_START)
+    assert not env.model.st_busy
+    env.pins["master_rst_n"] = 1
+    await env.until_comparing()
+    assert await env.status() & lm.STATUS_ST_DONE
+
+    # A one-clock difference on the bit under injection, in its injection clock: missed.
+    if env.model.groups > 1:
+        start = await start_selftest(env)
+        offset = env.model.offsets[1]  # bit 0 of group 1, injected in clock s + 1 + offset
+        await env.idle(offset)
+        await env.clock(shadow=env.lagged_master() ^ (1 << offset))
+        await env.idle(2)
+        assert int(dut.lockstep_error.value) == 0, "difference in the injected group latched"
+        # Group 0 is not being injected now: a difference there is latched.
+        await env.clock(shadow=env.lagged_master() ^ 1)
+        await env.idle(1)
+        assert int(dut.lockstep_error.value) == 1
+        assert await env.read(lm.REG_SYNDROME) == 1
+        while env.model.st_busy:
+            await env.status()
+        assert await env.status() & lm.STATUS_ST_DONE
+        assert int(dut.selftest_error.value) == 0
+
+
+@cocotb.test()
+async def test_selftest_abandon(dut):
+    """A side reset during the self-test abandons it (ST_ABORT, no verdict); a comparator
+    reset during it clears every self-test register."""
+    env = await started(dut, seed=5)
+    for name in ("master_rst_n", "shadow_rst_n", "rst_n"):
+        await start_selftest(env)
+        await env.idle(env.rng.randrange(env.total))
+        env.pins[name] = 0
+        await env.idle(2)
+        env.pins[name] = 1
+        await env.until_comparing()
+        status = await env.status()
+        expected = (lm.STATUS_COMPARING | lm.STATUS_ST_ABORT) if name != "rst_n" \
+            else lm.STATUS_COMPARING
+        assert status == expected, f"{name}: STATUS {status:#04x}"
+        assert int(dut.selftest_error.value) == 0
+
+
+@cocotb.test()
+async def test_random_sequences(dut):
+    """Random data on both sides (rarely different), random register traffic, self-test
+    starts and reset pulses on the three pins, checked against the model every clock."""
+    env = await started(dut, seed=6)
+    rng = env.rng
+    errors = selftests = resets = 0
+    for _ in range(6000):
+        choice = rng.random()
+        kwargs = {}
+        if choice < 0.004:
+            bit = rng.randrange(env.total)
+            kwargs["shadow"] = env.lagged_master() ^ (1 << bit)
+        elif choice < 0.006:
+            name = rng.choice(RESET_NAMES)
+            env.pins[name] = 0
+            resets += 1
+        elif choice < 0.010:
+            kwargs.update(write=1, addr=lm.REG_CTRL, wdata=rng.randrange(256))
+        elif choice < 0.3:
+            kwargs.update(read=1, addr=rng.randrange(16))
+        elif choice < 0.32:
+            kwargs.update(write=1, addr=rng.randrange(16), wdata=rng.randrange(256))
+        if rng.random() < 0.05:
+            for name in RESET_NAMES:
+                if rng.random() < 0.5:
+                    env.pins[name] = 1
+        before = env.model.st_busy
+        outputs = await env.clock(**kwargs)
+        errors += outputs.real_mismatch != 0
+        selftests += env.model.st_busy and not before
+    dut._log.info("random: %d compared differences, %d self-tests started, %d resets",
+                  errors, selftests, resets)
+    assert errors and selftests and resets
+
+
+def force_mismatch(env, net, value):
+    """From the next clock, the RTL's per-group mismatch vector forced to value (the
+    planted fault: groups with a 1 stuck at 1, the others at 0), and the model told the
+    same fault."""
+    every = (1 << env.model.groups) - 1
+    env.model.stuck_one = value
+    env.model.stuck_zero = every & ~value
+    env.pending.append(lambda: setattr(net, "value", Force(value)))
+
+
+def release_mismatch(env, net):
+    env.model.stuck_zero = 0
+    env.model.stuck_one = 0
+    env.pending.append(lambda: setattr(net, "value", Release()))
+
+
+@cocotb.test()
+async def test_selftest_fail(dut):
+    """The planted fault of the specification's fail path: the mismatch signal of one group
+    forced to 0 through that group's injection clocks fails the self-test with that group
+    in ST_SYNDROME, ST_LAST_FAIL and selftest_error, and no lockstep_error; every group
+    forced to 0 through a whole self-test names every group; a passing self-test later
+    clears ST_LAST_FAIL but not ST_ERROR or ST_SYNDROME. A mismatch signal forced to 1
+    passes the self-test and raises ERROR at once (the specification's blind spot)."""
+    env = await started(dut, seed=8)
+    model = env.model
+    net = dut.u_compare.mismatch
+    group = env.rng.randrange(model.groups)
+    start = await start_selftest(env)
+    first = start + 1 + model.offsets[group]
+    await env.idle(first - env.clock_index)
+    # Stuck at 0 through the group's injection clocks, where no other group differs: the
+    # same as that group's mismatch signal stuck at 0.
+    force_mismatch(env, net, 0)
+    await env.idle(model.widths[group])
+    release_mismatch(env, net)
+    while model.st_busy:
+        await env.status()
+    status = await env.status()
+    assert status == (lm.STATUS_COMPARING | lm.STATUS_ST_DONE | lm.STATUS_ST_LAST_FAIL
+                      | lm.STATUS_ST_ERROR), f"STATUS {status:#04x}"
+    assert await env.read(lm.REG_ST_SYNDROME) == 1 << group
+    assert int(dut.selftest_error.value) == 1 and int(dut.lockstep_error.value) == 0
+
+    # A passing self-test: ST_LAST_FAIL cleared, the sticky ST_ERROR and ST_SYNDROME kept.
+    await start_selftest(env)
+    while model.st_busy:
+        await env.status()
+    status = await env.status()
+    assert status == lm.STATUS_COMPARING | lm.STATUS_ST_DONE | lm.STATUS_ST_ERROR, (
+        f"STATUS {status:#04x}")
+
+    # Every group stuck at 0 for a whole self-test, after a comparator reset.
+    env.pins["rst_n"] = 0
+    await env.idle(1)
+    env.pins["rst_n"] = 1
+    await env.until_comparing()
+    all_groups = (1 << model.groups) - 1
+    force_mismatch(env, net, 0)
+    await start_selftest(env)
+    while model.st_busy:
+        await env.status()
+    release_mismatch(env, net)
+    assert await env.read(lm.REG_ST_SYNDROME) == all_groups
+    assert int(dut.selftest_error.value) == 1 and int(dut.lockstep_error.value) == 0
+
+    # Stuck at 1: the self-test passes; ERROR rises with every group in the syndrome.
+    env.pins["rst_n"] = 0
+    await env.idle(1)
+    env.pins["rst_n"] = 1
+    await env.until_comparing()
+    force_mismatch(env, net, all_groups)
+    await env.idle(2)
+    assert int(dut.lockstep_error.value) == 1
+    await start_selftest(env)
+    while model.st_busy:
+        await env.status()
+    release_mismatch(env, net)
+    status = await env.status()
+    assert status == lm.STATUS_COMPARING | lm.STATUS_ERROR | lm.STATUS_ST_DONE, (
+        f"STATUS {status:#04x}")
+    assert await env.read(lm.REG_SYNDROME) == all_groups

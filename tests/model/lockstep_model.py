@@ -1,0 +1,212 @@
+"""Clock-level model of lockstep_cmp, written from the specification's Lockstep comparator
+chapter: the three reset conditioners, the enable rule, the master delay line, the group
+compare with the self-test's injection, the error latch and syndrome, the self-test's
+pass, fail and abandon paths, and the register map.
+
+One call of LockstepCmpModel.clock() is one clock: it takes the pin levels and data that
+hold at the edge ending the clock, returns what the outputs show in that clock, then
+applies the edge. Constants are typed in from the specification."""
+
+from dataclasses import dataclass
+
+from model.reg_port import RegisterMap
+
+ADDR_WIDTH = 4
+REG_ID = 0x0
+REG_CTRL = 0x1
+REG_STATUS = 0x2
+REG_SYNDROME = 0x3
+REG_ST_SYNDROME = 0x4
+REG_CONFIG = 0x5
+LOCKSTEP_ID = 0x4C
+CTRL_ST_START = 1 << 0
+STATUS_COMPARING = 1 << 0
+STATUS_ERROR = 1 << 1
+STATUS_ST_BUSY = 1 << 2
+STATUS_ST_DONE = 1 << 3
+STATUS_ST_LAST_FAIL = 1 << 4
+STATUS_ST_ABORT = 1 << 5
+STATUS_ST_ERROR = 1 << 6
+GROUPS_MAX = 8
+WIDTH_MAX = 255
+DELAY_MAX = 15
+RESET_SYNC_CLOCKS = 2  # a reset_sync releases two clocks after its pin rises
+
+# The pair's compare groups (overseer_seq_lockstep): name, width.
+PAIR_GROUPS = (("GroupRomBus", 27), ("GroupUart", 1), ("GroupMmioValue", 80),
+               ("GroupMmioEvent", 21), ("GroupStatus", 6))
+PAIR_WIDTHS = tuple(width for _name, width in PAIR_GROUPS)
+GROUP_ROM_BUS, GROUP_UART, GROUP_MMIO_VALUE, GROUP_MMIO_EVENT, GROUP_STATUS = range(5)
+
+
+def group_offsets(widths):
+    offsets = [0]
+    for width in widths:
+        offsets.append(offsets[-1] + width)
+    return offsets
+
+
+def pack_widths(widths):
+    """GROUP_WIDTHS as the parameter's packed value: entry g in bits [8g+7:8g]."""
+    return sum(width << (8 * group) for group, width in enumerate(widths))
+
+
+class ResetConditioner:
+    """A reset_sync seen clock by clock: active in a clock when its pin is low at the edge
+    ending it or was low at one of the two edges before."""
+
+    def __init__(self):
+        self.history = [0] * (RESET_SYNC_CLOCKS + 1)  # pin levels, newest last
+
+    def active(self, pin):
+        return not (pin and all(self.history[-RESET_SYNC_CLOCKS:]))
+
+    def push(self, pin):
+        self.history = self.history[1:] + [pin]
+
+
+@dataclass
+class ClockOutputs:
+    comparing: int
+    lockstep_error: int | None  # None: not known yet (before the first reset edge)
+    selftest_error: int | None
+    rdata: int | None
+    mismatch: int  # per group, injection included
+    real_mismatch: int
+
+
+class LockstepCmpModel:
+    def __init__(self, widths, delay):
+        if not 1 <= len(widths) <= GROUPS_MAX:
+            raise ValueError(f"{len(widths)} groups")
+        if not all(1 <= width <= WIDTH_MAX for width in widths):
+            raise ValueError(f"group widths {widths}")
+        if not 1 <= delay <= DELAY_MAX:
+            raise ValueError(f"DELAY {delay}")
+        self.widths = list(widths)
+        self.groups = len(widths)
+        self.delay = delay
+        self.offsets = group_offsets(widths)
+        self.total = self.offsets[-1]
+        self.bit_group = [group for group, width in enumerate(widths) for _ in range(width)]
+        self.cmp_reset = ResetConditioner()
+        self.master_reset = ResetConditioner()
+        self.shadow_reset = ResetConditioner()
+        # Resets active (comparator or master) in the last DELAY clocks, newest last.
+        self.blocked = [True] * delay
+        self.master_line = [None] * delay  # master_data of the last DELAY clocks
+        self.known = False
+        # A planted fault on the groups' mismatch signals (a bench forces the net): groups
+        # whose mismatch reads 0 whatever the operands, and groups whose mismatch reads 1.
+        self.stuck_zero = 0
+        self.stuck_one = 0
+        self.clear()
+        self.regs = RegisterMap(ADDR_WIDTH)
+        self.regs.register(REG_ID, reader=lambda: LOCKSTEP_ID)
+        self.regs.register(REG_CTRL, reader=lambda: 0)
+        self.regs.register(REG_STATUS, reader=self.status)
+        self.regs.register(REG_SYNDROME, reader=lambda: self.syndrome)
+        self.regs.register(REG_ST_SYNDROME, reader=lambda: self.st_syndrome)
+        self.regs.register(REG_CONFIG, reader=lambda: (self.delay << 4) | self.groups)
+        self.comparing = 0
+
+    def clear(self):
+        """What the comparator's reset clears."""
+        self.error = 0
+        self.syndrome = 0
+        self.st_busy = 0
+        self.st_bit = 0
+        self.st_done = 0
+        self.st_last_fail = 0
+        self.st_abort = 0
+        self.st_error = 0
+        self.st_syndrome = 0
+
+    def group_of_bit(self, bit):
+        return self.bit_group[bit]
+
+    def status(self):
+        return ((self.comparing and STATUS_COMPARING) | (self.error and STATUS_ERROR)
+                | (self.st_busy and STATUS_ST_BUSY) | (self.st_done and STATUS_ST_DONE)
+                | (self.st_last_fail and STATUS_ST_LAST_FAIL)
+                | (self.st_abort and STATUS_ST_ABORT) | (self.st_error and STATUS_ST_ERROR))
+
+    def group_differences(self, master, shadow):
+        difference = master ^ shadow
+        result = 0
+        for group in range(self.groups):
+            if (difference >> self.offsets[group]) & ((1 << self.widths[group]) - 1):
+                result |= 1 << group
+        return result
+
+    def clock(self, rst_n=1, master_rst_n=1, shadow_rst_n=1, master_data=0, shadow_data=0,
+              write=0, read=0, addr=0, wdata=0):
+        cmp_active = self.cmp_reset.active(rst_n)
+        master_active = self.master_reset.active(master_rst_n)
+        shadow_active = self.shadow_reset.active(shadow_rst_n)
+        blocked_now = cmp_active or master_active
+        comparing = int(not blocked_now and not any(self.blocked) and not shadow_active)
+        self.comparing = comparing
+        master_q = self.master_line[0]
+        injected_group = None
+        if self.known and self.st_busy:
+            # The injection: master operand 0, shadow operand 1 on the walked bit.
+            bit = 1 << self.st_bit
+            injected_group = self.group_of_bit(self.st_bit)
+            master_q = None if master_q is None else master_q & ~bit
+            shadow_data |= bit
+        mismatch = 0
+        if comparing:
+            if master_q is None:
+                raise AssertionError("model: compared a delay-line word from before a reset")
+            mismatch = self.group_differences(master_q, shadow_data)
+        mismatch = (mismatch & ~self.stuck_zero) | self.stuck_one
+        real = mismatch if injected_group is None else mismatch & ~(1 << injected_group)
+        rdata = 0
+        if read and self.known:
+            rdata = self.regs.read(addr)
+        elif read:
+            rdata = None
+        outputs = ClockOutputs(
+            comparing=comparing,
+            lockstep_error=self.error if self.known else None,
+            selftest_error=self.st_error if self.known else None,
+            rdata=rdata, mismatch=mismatch, real_mismatch=real)
+        # The edge ending this clock.
+        if cmp_active:
+            self.clear()
+            self.known = True
+        elif self.known:
+            if not self.error and real:
+                self.error = 1
+                self.syndrome = real
+            started = (write and (addr & 0xF) == REG_CTRL and wdata & CTRL_ST_START
+                       and comparing and not self.st_busy)
+            if self.st_busy:
+                self.judge(comparing, mismatch, injected_group)
+            if started:
+                self.st_done = self.st_last_fail = self.st_abort = 0
+                self.st_busy = 1
+                self.st_bit = 0
+        self.blocked = self.blocked[1:] + [blocked_now]
+        self.master_line = self.master_line[1:] + [master_data]
+        self.cmp_reset.push(rst_n)
+        self.master_reset.push(master_rst_n)
+        self.shadow_reset.push(shadow_rst_n)
+        return outputs
+
+    def judge(self, comparing, mismatch, group):
+        """The self-test's verdict on its injection clock."""
+        if not comparing:
+            self.st_busy = 0
+            self.st_abort = 1
+            return
+        if not mismatch >> group & 1:
+            self.st_syndrome |= 1 << group
+            self.st_last_fail = 1
+            self.st_error = 1
+        if self.st_bit == self.total - 1:
+            self.st_busy = 0
+            self.st_done = 1
+        else:
+            self.st_bit += 1
