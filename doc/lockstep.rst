@@ -234,8 +234,8 @@ overseer_seq_lockstep
 
 ::
 
-   rst_n --> reset_sync --+--------------------------------------> pair_rst_n
-                          +--> sync_2ff --> delay (DELAY-2) -----> shadow rst_n
+   rst_n --> reset_sync --+--------------------------------------> pair_rst_n (master)
+                          +--> release delay (DELAY), AND -------> shadow rst_n
    uart_rxd, irq,
    boot_halt --> sync_2ff (shared) --+---------------------------> master
                                      +--> delay (DELAY) ---------> shadow
@@ -259,7 +259,7 @@ parameter      default   meaning
 =============  ========  =======================================================
 ``RAM_BANKS``  2         passed to both copies (the sequencer's parameters)
 ``BAUD_DIV``   20        passed to both copies
-``DELAY``      2         shadow lag and comparator delay, 2..15
+``DELAY``      2         shadow lag and comparator delay, 1..15
 =============  ========  =======================================================
 
 Ports
@@ -286,8 +286,8 @@ go only to the comparator.
 Inputs to the two copies
 ------------------------
 
-The shadow must see, DELAY clocks later, exactly the sequence of values the
-master sees, at every flop, reset included. A delay register cannot sample an
+The shadow must see, ``DELAY`` clocks later, exactly the sequence of values
+the master sees, reset included. A delay register cannot sample an
 asynchronous pin (it could go metastable and resolve differently from the
 master's own synchronizer), so each asynchronous input is synchronized once,
 in the pair, and both copies take the synchronized value:
@@ -295,9 +295,9 @@ in the pair, and both copies take the synchronized value:
 =======================  ==================================  ==========================================
 input                    master gets                         shadow gets
 =======================  ==================================  ==========================================
-``rst_n``                ``pair_rst_n`` = the pair's          ``pair_rst_n`` through a ``sync_2ff``, then
-                         ``reset_sync`` output (asserted at   ``DELAY`` - 2 delay registers
-                         once, released at the 2nd edge)
+``rst_n``                ``pair_rst_n`` = the pair's          low with ``pair_rst_n``; high once
+                         ``reset_sync`` output (asserted at   ``pair_rst_n`` has been high for ``DELAY``
+                         once, released at the 2nd edge)      clocks (below)
 ``uart_rxd``,            the pair's ``sync_2ff`` output       the same, through ``DELAY`` delay registers
 ``irq``, ``boot_halt``   (reset values 1, 0, 1, reset by
                          ``pair_rst_n``)
@@ -315,15 +315,22 @@ input                    master gets                         shadow gets
   address would read, for the asynchronous and the one-clock synchronous
   memory alike. A word written by the master (``rom_we``) is seen by the
   shadow ``DELAY`` clocks later, as by the master.
-* Reset: ``pair_rst_n`` is asserted asynchronously, so the shadow's path
-  starts with a ``sync_2ff`` (this is why ``DELAY`` >= 2). Release is
-  synchronous and exact: the shadow leaves reset ``DELAY`` clocks after the
-  master. Assertion reaches the shadow ``DELAY`` clocks after the master (one
-  more if the pin falls at a sampling edge); the comparator is in reset then,
-  so this is never compared.
-* The delay registers and the shadow's reset path are data pipelines and are
-  not reset (a reset would cut clocks out of the shadow's sequence); they are
-  flushed within ``DELAY`` clocks of any pin change.
+* Reset: the shadow's reset input is ``pair_rst_n`` AND the last stage of a
+  ``DELAY``-stage shift register that shifts in 1 and is cleared by the
+  pair's reset. So it asserts together with the master's (asynchronously,
+  with the pin), and releases exactly ``DELAY`` clocks after the master's: in
+  clock c it is high exactly when ``pair_rst_n`` is high in clock c and was
+  high in each of the clocks c - ``DELAY`` .. c - 1. The release is what
+  must be delayed: the copies' states are constant in reset, so a shadow
+  that enters reset with the master and leaves it ``DELAY`` clocks later
+  goes through the master's sequence of states ``DELAY`` clocks later, from
+  the first clock the comparator compares. Delaying the assertion as well
+  would let the shadow run ``DELAY`` clocks from an unknown state at
+  power-up; the comparator is in reset during those clocks either way.
+* The input delay registers are a data pipeline and are not reset (a reset
+  would cut clocks out of the shadow's sequence); they are flushed within
+  ``DELAY`` clocks of any pin change, and the shadow is in reset for longer
+  than that after every pair reset.
 
 The comparator gets ``rst_n`` = ``pair_rst_n``, ``master_rst_n`` =
 ``pair_rst_n`` and ``shadow_rst_n`` = the shadow's reset input, so its three
@@ -404,18 +411,29 @@ Checkers and formal
 * ST_ERROR is set exactly when an injection clock with COMPARING = 1 saw no
   mismatch in the expected group, and never falls.
 
-``overseer_seq_lockstep_checker`` asserts that the pins equal the master's
-outputs and, ``DELAY`` clocks after each clock, that the shadow's inputs
-equal the master's inputs of that clock.
+``overseer_seq_lockstep_checker`` asserts that, ``DELAY`` clocks after each
+clock, the shadow's inputs equal the master's inputs of that clock, and that
+the shadow's reset input follows the rule above.
 
 SymbiYosys proves on ``lockstep_cmp`` with its delay line (``formal/lockstep``,
-k-induction), with the register port, ``master_rst_n`` and ``rst_n`` free
-after an initial comparator reset, ``master_data`` free, and the harness
-driving ``shadow_data`` and ``shadow_rst_n`` with ``master_data`` and
-``master_rst_n`` delayed by ``DELAY``: ``lockstep_error`` and
-``selftest_error`` never rise, and the injection mask is one-hot within the
-expected group while ST_BUSY = 1. The same properties are concurrent
-assertions in the checker.
+k-induction, complete), for two configurations (groups of 3, 1 and 4 bits
+with ``DELAY`` = 5; the pair's five groups with ``DELAY`` = 2). The harness
+asserts every reset in the first clock and leaves the register port,
+``rst_n``, ``master_rst_n`` and ``master_data`` free afterwards; it drives
+``shadow_rst_n`` with ``master_rst_n`` delayed by ``DELAY``, and constrains
+``shadow_data`` to equal ``master_data`` of ``DELAY`` clocks earlier whenever
+the master was out of reset in that clock (free otherwise). Proved:
+``lockstep_error`` and ``selftest_error`` never rise; STATUS.COMPARING, read
+through the register port, follows the enable rule (written in the harness
+from this chapter); while ST_BUSY = 1 exactly one bit is injected, inside the
+expected group, and the self-test counters stay in range. The same
+properties are concurrent assertions in the checker. The first proof was
+also run on copies with one planted fault each (master delay one clock short,
+the injected group not excluded from the real mismatch, no forced difference,
+a missing injection, a verdict that ignores the detection, the enable one
+clock early, the enable or its counter ignoring the master's reset, the
+counter ignoring the comparator's reset) and failed on each; the second was
+not run with planted faults.
 
 Tests (from this chapter)
 =========================
@@ -428,7 +446,10 @@ group's syndrome; a stuck output; the self-test's pass path (timing of
 ST_BUSY and ST_DONE) and its fail path (a forced stuck mismatch signal) and
 abandon path; reset in operation; the enable timing at ``DELAY`` - 1,
 ``DELAY`` and ``DELAY`` + 1 clocks around the shadow's release;
-``lockstep_cmp`` alone with other ``GROUPS`` and ``DELAY`` values.
+``lockstep_cmp`` alone with other ``GROUPS`` and ``DELAY`` values. A fault
+forced on a copy's output port also trips that copy's own bound checkers; the
+pair's ``master_out`` and ``shadow_out`` structures carry each copy's outputs
+to the comparator and can be forced without touching the copy.
 
 Known issues
 ============

@@ -9,7 +9,7 @@ module overseer_seq_lockstep
 #(
     parameter int unsigned RAM_BANKS = 2,   // passed to both copies
     parameter int unsigned BAUD_DIV  = 20,  // passed to both copies
-    parameter int unsigned DELAY     = 2    // shadow lag and comparator delay, 2..15
+    parameter int unsigned DELAY     = 2    // shadow lag and comparator delay, 1..15
 ) (
     input  logic                         clk,
     input  logic                         rst_n,             // asynchronous, active low
@@ -49,9 +49,8 @@ module overseer_seq_lockstep
     output logic                         selftest_error
 );
 
-  // The shadow's reset path starts with a two-flop synchronizer.
-  if (DELAY < 2 || DELAY > DelayMax) begin : g_bad_delay
-    $error("DELAY must be 2..%0d", DelayMax);
+  if (DELAY < 1 || DELAY > DelayMax) begin : g_bad_delay
+    $error("DELAY must be 1..%0d", DelayMax);
   end
   if ($bits(seq_outputs_t) != total_width(SeqGroupWidths, SeqGroups)) begin : g_bad_groups
     $error("the compare groups do not cover the sequencer's outputs");
@@ -63,7 +62,7 @@ module overseer_seq_lockstep
   // ---------------------------------------------------------------------------
   logic                               pair_rst;
   logic                               pair_rst_n;
-  logic                               shadow_rst_sync_n;
+  logic         [          DELAY-1:0] shadow_release_q;
   logic                               shadow_rst_n;
   logic         [AsyncInputWidth-1:0] async_sync;
   seq_inputs_t                        master_in;
@@ -108,30 +107,21 @@ module overseer_seq_lockstep
       .data_out(shadow_in)
   );
 
-  // pair_rst_n falls asynchronously: its delay starts with a synchronizer.
-  // It carries the reset itself, so it is never reset.
-  sync_2ff #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_shadow_rst_sync (
-      .clk     (clk),
-      .rst     (1'b0),
-      .async_in(pair_rst_n),
-      .sync_out(shadow_rst_sync_n)
-  );
-
-  if (DELAY > 2) begin : g_shadow_rst_delay
-    lockstep_delay #(
-        .WIDTH(1),
-        .DELAY(DELAY - 2)
-    ) u_shadow_rst_delay (
-        .clk     (clk),
-        .data_in (shadow_rst_sync_n),
-        .data_out(shadow_rst_n)
-    );
-  end else begin : g_shadow_rst_direct
-    assign shadow_rst_n = shadow_rst_sync_n;
+  // The shadow's reset asserts with the master's, so that the shadow never
+  // runs from an unknown state, and releases exactly DELAY clocks after it:
+  // a shift register of the release, cleared by the pair's reset.
+  always_ff @(posedge clk) begin
+    if (pair_rst) begin
+      shadow_release_q <= '0;
+    end else begin
+      shadow_release_q[0] <= 1'b1;
+      for (int unsigned i = 1; i < DELAY; i++) begin
+        shadow_release_q[i] <= shadow_release_q[i-1];
+      end
+    end
   end
+
+  assign shadow_rst_n = pair_rst_n && shadow_release_q[DELAY-1];
 
   // ---------------------------------------------------------------------------
   // The two copies, kept apart in synthesis

@@ -1,6 +1,7 @@
 // overseer_seq_lockstep_checker: the shadow copy sees, DELAY clocks later,
-// exactly the inputs and the reset input that the master saw. The delay
-// lines are not reset, so the check starts once they have been filled.
+// exactly the inputs that the master saw, and its reset input asserts with the
+// master's and releases DELAY clocks after it. The input delay line is not
+// reset, so the check starts once it has been filled.
 module overseer_seq_lockstep_checker
   import seq_lockstep_pkg::*;
 #(
@@ -14,13 +15,22 @@ module overseer_seq_lockstep_checker
 );
 
   bit [4:0] edges_seen;
+  bit [4:0] released_clocks;  // clocks before this one with the master's reset input high
   bit       filled;
 
-  initial edges_seen = '0;
+  initial begin
+    edges_seen = '0;
+    released_clocks = '0;
+  end
 
   always @(posedge clk) begin
     if (edges_seen != 5'h1F) begin
       edges_seen <= edges_seen + 1'b1;
+    end
+    if (!pair_rst_n) begin
+      released_clocks <= '0;
+    end else if (released_clocks != 5'h1F) begin
+      released_clocks <= released_clocks + 1'b1;
     end
   end
 
@@ -30,9 +40,13 @@ module overseer_seq_lockstep_checker
   assert property (@(posedge clk) disable iff (!filled) shadow_in == $past(master_in, DELAY))
   else $error("overseer_seq_lockstep: shadow inputs are not the master's, DELAY clocks later");
 
-  a_shadow_reset_delayed :
-  assert property (@(posedge clk) disable iff (!filled) shadow_rst_n == $past(pair_rst_n, DELAY))
-  else $error("overseer_seq_lockstep: shadow reset is not the master's, DELAY clocks later");
+  a_shadow_reset :
+  assert property (@(posedge clk) disable iff (!filled)
+    shadow_rst_n == (pair_rst_n && (released_clocks >= 5'(DELAY))))
+  else
+    $error(
+        "overseer_seq_lockstep: shadow reset not asserted with the master's or not released DELAY clocks after it"
+    );
 
   c_shadow_reset_release :
   cover property (@(posedge clk) disable iff (!filled) $rose(shadow_rst_n));
