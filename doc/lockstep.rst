@@ -460,3 +460,16 @@ Known issues
   reset release of the master, compared with a bare ``overseer_seq_top``.
 * ``GROUP_WIDTHS`` is a packed list with a fixed maximum of 8 groups of at
   most 255 bits each.
+* ``lockstep_pair::*`` (``make test``, listed as a known failure): from random
+  initial state in simulation, ``pair_rst_n`` and the shadow's reset input can
+  start low with no falling edge, so a copy's ``reset_sync`` keeps its random
+  flop values until the first clock edge. The copies' bound checkers are then
+  live at that edge and 17 of them fire in ``u_shadow`` on the bench's seed,
+  which stops the simulation before any test runs. In hardware the
+  asynchronous clear is a level and the copies are reset from power-up. The
+  same tests run in ``lockstep_pair_faults`` without the copies' checkers and
+  pass there.
+* The pair's fault benches build without the copies' bound checkers: a
+  planted fault in a copy breaks that copy's own invariants (PC changed
+  outside a commit, line not high when idle and others), which those checkers
+  report and which would stop the simulation.

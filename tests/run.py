@@ -180,13 +180,20 @@ def main():
             for line in output.splitlines():
                 if "FIGURE" in line:
                     print(f"[{bench.name}] {line.strip()}")
+            # bench::* lists a whole bench, a crash of its simulation included.
+            whole = expected.get(f"{bench.name}::*")
             if outcomes is None:
+                if whole is not None:
+                    print(f"KNOWN FAILURE: {whole}\n         {bench.name} (bench did not finish)")
+                    continue
                 problems.append(f"{bench.name}: {output}")
                 continue
             if not outcomes:
                 problems.append(f"{bench.name}: no test ran")
             for test, passed in outcomes:
                 key = f"{bench.name}::{test}"
+                if key not in expected and whole is not None:
+                    expected[key] = whole
                 if passed:
                     verdict = "PASS" if key not in expected else "PASS (listed as known failure)"
                 elif key in expected:

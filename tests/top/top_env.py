@@ -29,6 +29,9 @@ def now_ps():
 
 
 class TopEnv:
+    # The sequencer instance whose internals the direct views read, below the harness.
+    TOP_PATH = "u_top"
+
     def __init__(self, dut, ram_banks=2, baud_div=20, seed=1):
         self.dut = dut
         self.ram_banks = ram_banks
@@ -44,6 +47,13 @@ class TopEnv:
         self.garbage = bytearray()
         self.source = None
         self.sink = None
+
+    @property
+    def top(self):
+        handle = self.dut
+        for name in self.TOP_PATH.split("."):
+            handle = getattr(handle, name)
+        return handle
 
     # --- bring-up -----------------------------------------------------------
     async def start(self, boot_halt=1):
@@ -104,7 +114,7 @@ class TopEnv:
     # --- direct views of the memories and pins ---------------------------------
     def ram_words(self):
         """Every 9-bit RAM word {parity, byte}."""
-        bits = self.dut.u_top.u_core.u_data_ram.storage.value.to_unsigned()
+        bits = self.top.u_core.u_data_ram.storage.value.to_unsigned()
         mask = (1 << RAM_WORD_WIDTH) - 1
         return [(bits >> (RAM_WORD_WIDTH * word)) & mask
                 for word in range(self.ram_banks * fm.RamBankRows)]
@@ -118,7 +128,7 @@ class TopEnv:
 
     def deposit_ram(self, address, value):
         """Change one RAM byte behind the host's back, with good parity (core halted)."""
-        storage = self.dut.u_top.u_core.u_data_ram.storage
+        storage = self.top.u_core.u_data_ram.storage
         bits = storage.value.to_unsigned()
         shift = RAM_WORD_WIDTH * address
         mask = (1 << RAM_WORD_WIDTH) - 1
@@ -245,13 +255,13 @@ class TopEnv:
                     model.core.fault_code)
         assert pins == modelled, f"running/halted/faulted/fault_code {pins}, model {modelled}"
         if model.faulted:
-            fault_pc = int(dut.u_top.dbg.fault_pc.value)
+            fault_pc = int(self.top.dbg.fault_pc.value)
             assert fault_pc == model.core.fault_pc, (
                 f"fault PC {fault_pc:#05x}, model {model.core.fault_pc:#05x}")
 
     def check_observation_points(self):
         """The architectural registers of the halted core, straight from seq_core."""
-        core = self.dut.u_top.u_core
+        core = self.top.u_core
         modelled = self.model.core
         for name, value in (("obs_pc", modelled.pc), ("obs_w", modelled.w),
                             ("obs_status", modelled.status), ("obs_bank", modelled.bank),
