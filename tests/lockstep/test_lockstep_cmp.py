@@ -53,6 +53,8 @@ async def test_register_map(dut):
     assert status == lm.STATUS_COMPARING, f"STATUS {status:#04x}"
     for addr in range(6, 16):
         assert await env.read(addr) == 0
+    # The packages carry the specification's constants.
+    assert not lm.package_mismatches(), f"package constants: {lm.package_mismatches()}"
 
 
 @cocotb.test()

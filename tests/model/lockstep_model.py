@@ -8,8 +8,12 @@ hold at the edge ending the clock, returns what the outputs show in that clock, 
 applies the edge. Constants are typed in from the specification."""
 
 from dataclasses import dataclass
+from pathlib import Path
 
+from model.isa_model import load_package_constants
 from model.reg_port import RegisterMap
+
+RTL = Path(__file__).resolve().parents[2] / "rtl" / "lockstep"
 
 ADDR_WIDTH = 4
 REG_ID = 0x0
@@ -37,6 +41,34 @@ PAIR_GROUPS = (("GroupRomBus", 27), ("GroupUart", 1), ("GroupMmioValue", 80),
                ("GroupMmioEvent", 21), ("GroupStatus", 6))
 PAIR_WIDTHS = tuple(width for _name, width in PAIR_GROUPS)
 GROUP_ROM_BUS, GROUP_UART, GROUP_MMIO_VALUE, GROUP_MMIO_EVENT, GROUP_STATUS = range(5)
+
+# The specification's values under the packages' names, for package_mismatches().
+SPEC = {
+    "lockstep_pkg.sv": {
+        "LockstepAddrWidth": ADDR_WIDTH, "GroupsMax": GROUPS_MAX, "DelayMax": DELAY_MAX,
+        "TotalWidthMax": 1024, "RegId": REG_ID, "RegCtrl": REG_CTRL, "RegStatus": REG_STATUS,
+        "RegSyndrome": REG_SYNDROME, "RegStSyndrome": REG_ST_SYNDROME, "RegConfig": REG_CONFIG,
+        "LockstepId": LOCKSTEP_ID, "CtrlStStartBit": 0, "StatusComparingBit": 0,
+        "StatusErrorBit": 1, "StatusStBusyBit": 2, "StatusStDoneBit": 3,
+        "StatusStLastFailBit": 4, "StatusStAbortBit": 5, "StatusStErrorBit": 6,
+    },
+    "seq_lockstep_pkg.sv": {
+        "SeqGroups": len(PAIR_GROUPS),
+        **{name: index for index, (name, _width) in enumerate(PAIR_GROUPS)},
+    },
+}
+
+
+def package_mismatches():
+    """(package, name, specification value, package value) for every constant that
+    differs or is missing."""
+    found = []
+    for package, expected in SPEC.items():
+        constants = load_package_constants(RTL / package)
+        for name, value in expected.items():
+            if constants.get(name) != value:
+                found.append((package, name, value, constants.get(name)))
+    return found
 
 
 def group_offsets(widths):
