@@ -238,7 +238,7 @@ async def test_random_sequences(dut):
     env = await started(dut, seed=6)
     rng = env.rng
     errors = selftests = resets = 0
-    for _ in range(6000):
+    for _ in range(20000):
         choice = rng.random()
         kwargs = {}
         if choice < 0.004:

@@ -11,7 +11,7 @@ from core.random_program import generate
 from model import frame_model as fm
 from model import lockstep_model as lm
 from pair_env import DELAY, LOOP_PROGRAM, started
-from top.top_env import load_source, poke, set_pc
+from top.top_env import load_source, poke, pulse_irq, set_pc
 
 REG = fm.debug_register
 TOTAL_WIDTH = sum(lm.PAIR_WIDTHS)
@@ -56,6 +56,12 @@ async def test_command_flow(dut):
     model.mmio[field_index - fm.SfrMmioFirst] = field_value
     await ClockCycles(dut.clk, 4)
     await env.check_state(registers=False)
+    # IRQ edges while halted set the IF bits, through the pair's shared synchronizer.
+    for line in range(4):
+        await pulse_irq(env, line)
+        model.core.intcon |= 1 << (fm.IntconIfLsb + line)
+    await env.check_state()
+    await poke(env, REG(fm.DbgRegIntcon), 0)
     await FallingEdge(dut.clk)
     symbols = load_source(env, LOOP_PROGRAM)
     await poke(env, 0x020, 20)
@@ -152,13 +158,16 @@ async def test_reset_in_operation(dut):
     """rst_n pulsed at random times while a program runs and a frame is on the line: the
     comparator's register port answers from the clock after edge 4, COMPARING rises in
     the clock after edge 4 + DELAY exactly, no mismatch before or after, and the pair
-    then works as the frame model says from the reset state."""
+    then works as the frame model says from the reset state, halted or (boot strap low)
+    running from 0x000."""
     env = await started(dut, seed=206)
     rng = env.rng
     await FallingEdge(dut.clk)
     symbols = load_source(env, LOOP_PROGRAM)
     reads = 4 + DELAY + 4
     for trial in range(4):
+        # The last two resets start the core from the boot strap (a jump to itself at 0).
+        boot_halt = int(trial < 2)
         await poke(env, 0x020, 200)
         await set_pc(env, symbols["LOOP"])
         # RUN of a loop longer than the frame model follows; the reset comes while the
@@ -173,6 +182,8 @@ async def test_reset_in_operation(dut):
             env.source.clear()
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
+        dut.boot_halt.value = boot_halt
+        env.model.boot_halt = bool(boot_halt)
         await ClockCycles(dut.clk, rng.randrange(1, 6))
         await env.source.wait()
         dut.host_txd.value = 1
@@ -199,4 +210,5 @@ async def test_reset_in_operation(dut):
         await env.command(fm.CmdInfo, expect=fm.StatusAck)
         await env.command(fm.CmdMmioWrite, bytes([fm.SfrMmioLast, trial]), expect=fm.StatusAck)
         await env.check_state()
+        await env.command(fm.CmdHalt, expect=fm.StatusAck)
         await env.expect_comparing(f"trial {trial}")
