@@ -473,3 +473,9 @@ Known issues
   planted fault in a copy breaks that copy's own invariants (PC changed
   outside a commit, line not high when idle and others), which those checkers
   report and which would stop the simulation.
+* The pair's random-program test does not read the stack entries back: the
+  frame model does not follow the entries above SP that a RETURN or RETLW
+  leaves holding their return address, so it would expect their old values.
+* The pair's tests drive no interrupt into a running program (the frame model
+  follows RUN only to a jump to itself); IRQ edges reach the pair while the
+  core is halted only.

@@ -98,7 +98,8 @@ What works, as run on this branch:
   each, and failed on each.
 
 Tests of the companion blocks, with models written from their chapters
-(`tests/model/reg_port.py`, `wdt_model.py`, `bridge_model.py`):
+(`tests/model/reg_port.py`, `wdt_model.py`, `bridge_model.py`,
+`lockstep_model.py`):
 - `wdt_directed` and `wdt_sweep` (`tests/wdt/`): the register port and the
   COUNT read side effect, enable by register and strap, every trip cause,
   the window edges mid-tick and at exact edges, the warning point, lock,
@@ -112,7 +113,24 @@ Tests of the companion blocks, with models written from their chapters
 - `system_wdt` (`tests/system/`): the sequencer, the bridge and the watchdog
   running `tests/cases/wdt_service.asm`: a serviced loop does not trip, a
   stalled program trips LATE and an early service trips EARLY, as the model
-  says.
+  says;
+- `lockstep_cmp_default`, `lockstep_cmp_pair_groups`, `lockstep_cmp_one_bit`,
+  `lockstep_cmp_random_a`, `lockstep_cmp_random_b` (`tests/lockstep/`,
+  model `tests/model/lockstep_model.py`): `lockstep_cmp` at five parameter
+  sets (up to 8 groups, `DELAY` 1 to 15), every output compared with the
+  model in every clock: register map, enable timing around each side's
+  release, latency and syndrome of a difference on either side in every
+  group, self-test pass, abandon and fail paths (a forced mismatch signal),
+  random sequences;
+- `lockstep_pair` and `lockstep_pair_faults` (`tests/lockstep/`, harness
+  `tb_overseer_seq_lockstep.sv`, BAUD_DIV 4): `overseer_seq_lockstep` runs the
+  command flow and random programs against the frame and ISA models with no
+  false mismatch, the self-test on the running pair, resets in operation with
+  the reset table's timing; a flop inverted in each group of each copy and
+  stuck outputs are detected after 1 (shadow) or `DELAY` + 1 (master) clocks
+  with the group's syndrome. `lockstep_pair` (all checkers) is a known
+  failure at power-up (see the chapter's known issues); `lockstep_pair_faults`
+  runs every pair test without the copies' checkers and passes.
 
 Not yet: coverage, mutation and layout runs of the companion blocks. Their
 known issues are listed at the end of each block's chapter.
