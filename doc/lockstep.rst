@@ -117,7 +117,7 @@ bit    name           meaning
 
 After a passing self-test STATUS reads ST_DONE = 1 with ST_LAST_FAIL = 0 and
 ST_ABORT = 0; software that starts a self-test and does not see ST_DONE
-within ``TOTAL_WIDTH`` + 1 clocks treats it as a failure.
+within 2 x ``TOTAL_WIDTH`` + 1 clocks treats it as a failure.
 
 Enable
 ------
@@ -175,23 +175,40 @@ ST_BUSY = 0 in clock s; otherwise it is ignored. An accepted start clears
 ST_DONE, ST_LAST_FAIL and ST_ABORT and sets ST_BUSY at the edge ending clock s.
 
 The self-test then walks a single injected difference over every bit of the
-compared word, group 0 first, LSB first within a group: in clock s + 1 + k it
-injects into bit k of the word (bit b of group g, k = ``OFFSET(g)`` + b). The
-injection forces the master operand of that bit to 0 and the shadow operand to
-1, so the difference exists whatever the sides output. The expected group is
-taken from the self-test's own group counter, not from the injection mask.
+compared word, group 0 first, LSB first within a group. Injection clocks
+alternate with clean clocks: in clock s + 1 + 2k it injects into bit k of the
+word (bit b of group g, k = ``OFFSET(g)`` + b), and clock s + 2 + 2k injects
+nothing. The injection forces the master operand of that bit to 0 and the
+shadow operand to 1, so the difference exists whatever the sides output. The
+expected group is taken from the self-test's own group counter, not from the
+injection mask.
 
-At the edge ending each injection clock:
+::
+
+   clock      s        s+1      s+2      s+3      s+4   ...  s+2T-1   s+2T     s+2T+1
+   CTRL       START
+   inject     -        bit 0    -        bit 1    -          bit T-1  -        -
+   ST_BUSY    0        1        1        1        1          1        1        0
+   ST_DONE    (old)    0        0        0        0          0        0        1
+
+   (T = TOTAL_WIDTH)
+
+At the edge ending each clock with ST_BUSY = 1:
 
 * if COMPARING = 0 in that clock: the self-test is abandoned, ST_BUSY := 0,
   ST_ABORT := 1, and that clock is not judged;
-* else if ``mismatch[g]`` = 0 for the expected group g: ST_SYNDROME[g] := 1,
-  ST_LAST_FAIL := 1, ST_ERROR := 1 (``selftest_error`` from the next clock);
-* after the last bit (k = ``TOTAL_WIDTH`` - 1): ST_BUSY := 0, ST_DONE := 1.
+* else, in an injection clock, if ``mismatch[g]`` = 0 for the expected group
+  g: ST_SYNDROME[g] := 1, ST_LAST_FAIL := 1, ST_ERROR := 1
+  (``selftest_error`` from the next clock);
+* after the clean clock of the last bit (clock s + 2 x ``TOTAL_WIDTH``):
+  ST_BUSY := 0, ST_DONE := 1.
 
-So ST_BUSY = 1 in clocks s + 1 .. s + ``TOTAL_WIDTH`` and ST_DONE = 1 from
-clock s + ``TOTAL_WIDTH`` + 1. Real mismatches in the other groups are
-latched as ERROR during the self-test as at any other time.
+So ST_BUSY = 1 in clocks s + 1 .. s + 2 x ``TOTAL_WIDTH`` and ST_DONE = 1
+from clock s + 2 x ``TOTAL_WIDTH`` + 1. Real mismatches are latched as ERROR
+during the self-test as at any other time, except in the injected group in
+an injection clock: in the clean clock that follows, every group is compared
+for real, so a self-test delays the detection of a lasting difference by one
+clock at most.
 
 What the self-test covers, and what it cannot catch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -215,10 +232,11 @@ start that is never accepted). It cannot catch:
 * common-cause faults that make both sides wrong in the same way (clock,
   reset, a shared input stage, as in the pair below), and anything after the
   master's outputs (pins, pads);
-* a real difference in the injected group during its injection clock (that
-  group's real mismatch is not seen in that clock; a difference that lasts is
-  latched in the next clock). A one-clock difference in that group, in that
-  clock, is missed.
+* a real difference in the injected group during an injection clock: that
+  group's real mismatch is not seen in that clock. A difference that lasts is
+  latched in the clean clock after it (one clock later than without a
+  self-test); a difference of that group lasting exactly one clock, in an
+  injection clock, is missed.
 
 Reset
 -----
@@ -373,7 +391,7 @@ group  name                 width  signals, LSB first
                                    ``fault_code[2:0]``
 =====  ===================  =====  ========================================================
 
-``TOTAL_WIDTH`` = 135, so a self-test takes 135 clocks. CONFIG reads
+``TOTAL_WIDTH`` = 135, so a self-test takes 270 clocks. CONFIG reads
 ``{DELAY, 4'd5}`` (0x25 at the default).
 
 Synthesis
@@ -405,9 +423,9 @@ Checkers and formal
 * ERROR rises exactly when the real mismatch of the previous clock is not 0,
   SYNDROME takes it then, and neither changes afterwards until ``rst_n``;
 * COMPARING follows the enable rule above;
-* ST_BUSY lasts ``TOTAL_WIDTH`` clocks unless abandoned; the injection mask
-  has exactly one bit set while ST_BUSY = 1 and none otherwise, and that bit
-  lies in the expected group;
+* ST_BUSY lasts 2 x ``TOTAL_WIDTH`` clocks unless abandoned; the injection
+  mask has exactly one bit set in each injection clock and none in any other
+  clock, and that bit lies in the expected group;
 * ST_ERROR is set exactly when an injection clock with COMPARING = 1 saw no
   mismatch in the expected group, and never falls.
 
@@ -425,13 +443,14 @@ asserts every reset in the first clock and leaves the register port,
 the master was out of reset in that clock (free otherwise). Proved:
 ``lockstep_error`` and ``selftest_error`` never rise; STATUS.COMPARING, read
 through the register port, follows the enable rule (written in the harness
-from this chapter); while ST_BUSY = 1 exactly one bit is injected, inside the
-expected group, and the self-test counters stay in range. The same
+from this chapter); in each injection clock exactly one bit is injected,
+inside the expected group, none in any other clock, and the self-test
+counters stay in range. The same
 properties are concurrent assertions in the checker. The first proof was
 also run on copies with one planted fault each (master delay one clock short,
 the injected group not excluded from the real mismatch, no forced difference,
-a missing injection, a verdict that ignores the detection, the enable one
-clock early, the enable or its counter ignoring the master's reset, the
+a missing injection, a verdict that ignores the detection, injection in the
+clean clocks, the enable one clock early, the enable or its counter ignoring the master's reset, the
 counter ignoring the comparator's reset) and failed on each; the second was
 not run with planted faults.
 
@@ -460,3 +479,13 @@ Known issues
   reset release of the master, compared with a bare ``overseer_seq_top``.
 * ``GROUP_WIDTHS`` is a packed list with a fixed maximum of 8 groups of at
   most 255 bits each.
+* During a self-test the injected group cannot report a real difference in
+  its injection clocks: detection of a lasting difference there is one clock
+  later, and a one-clock difference in such a clock is missed.
+* With random initial state in simulation, the pair's ``reset_sync`` output
+  can start low, so no falling edge reaches the copies' ``reset_sync`` and
+  they clear only at the first rising edge of ``clk``; until that edge the
+  copies' flops hold their initial values. The sequencer's checkers skip
+  only an edge at time 0, so a bench of the pair starts ``clk`` with a rising
+  edge at time 0. Hardware, whose asynchronous clear is level-sensitive, is
+  not affected.

@@ -1,6 +1,7 @@
 // lockstep_selftest_props: the self-test's injection as immediate assertions
-// for SymbiYosys, bound into lockstep_selftest: one injected bit while busy,
-// inside the group the counter expects, and the counters in range.
+// for SymbiYosys, bound into lockstep_selftest: one injected bit in each
+// injection clock, inside the group the counter expects, none in any other
+// clock, and the counters in range.
 module lockstep_selftest_props
   import lockstep_pkg::*;
 #(
@@ -10,6 +11,7 @@ module lockstep_selftest_props
 ) (
     input logic                      rst,
     input logic                      busy_q,
+    input logic                      inject_q,
     input logic [GroupIndexBits-1:0] group_q,
     input logic [GroupWidthBits-1:0] bit_q,
     input logic [   TOTAL_WIDTH-1:0] mask,
@@ -20,7 +22,7 @@ module lockstep_selftest_props
     localparam int unsigned Offset = group_offset(GROUP_WIDTHS, g);
     localparam int unsigned Width = int'(GROUP_WIDTHS[g]);
     always_comb begin
-      if (!rst && busy_q && expected[g]) begin
+      if (!rst && busy_q && inject_q && expected[g]) begin
         a_injection_in_group : assert (mask[Offset+:Width] != '0);
       end
     end
@@ -30,10 +32,12 @@ module lockstep_selftest_props
     if (!rst) begin
       if (busy_q) begin
         a_counters_in_range : assert (group_q < GROUPS && bit_q < GROUP_WIDTHS[group_q]);
+      end
+      if (busy_q && inject_q) begin
         a_one_injection : assert (mask != '0 && (mask & (mask - 1'b1)) == '0);
         a_one_group : assert (expected != '0 && (expected & (expected - 1'b1)) == '0);
       end else begin
-        a_idle : assert (mask == '0 && expected == '0);
+        a_no_injection : assert (mask == '0 && expected == '0);
       end
     end
   end

@@ -6,6 +6,7 @@ bind lockstep_selftest lockstep_selftest_props #(
 ) u_lockstep_selftest_props (
     .rst     (rst),
     .busy_q  (busy_q),
+    .inject_q(inject_q),
     .group_q (group_q),
     .bit_q   (bit_q),
     .mask    (inject.mask),

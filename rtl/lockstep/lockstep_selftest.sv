@@ -1,6 +1,8 @@
 // lockstep_selftest: walks one forced difference over every bit of the
 // compared word, group by group, and records each injection that the
 // comparator did not flag. The expected group comes from the group counter.
+// Injection clocks alternate with clean clocks, in which every group is
+// compared for real, so a self-test delays a real mismatch by one clock at most.
 module lockstep_selftest
   import lockstep_pkg::*;
 #(
@@ -14,6 +16,7 @@ module lockstep_selftest
 );
 
   logic                      busy_q;
+  logic                      inject_q;  // 1: this busy clock injects, 0: a clean clock
   logic [GroupIndexBits-1:0] group_q;
   logic [GroupWidthBits-1:0] bit_q;
   logic                      done_q;
@@ -36,7 +39,7 @@ module lockstep_selftest
     localparam int unsigned Offset = group_offset(GROUP_WIDTHS, g);
     localparam int unsigned Width = int'(GROUP_WIDTHS[g]);
     logic this_group;
-    assign this_group  = busy_q && (group_q == GroupIndexBits'(g));
+    assign this_group  = busy_q && inject_q && (group_q == GroupIndexBits'(g));
     assign expected[g] = this_group;
     for (genvar b = 0; b < Width; b++) begin : g_bit
       assign inject.mask[Offset+b] = this_group && (bit_q == GroupWidthBits'(b));
@@ -48,6 +51,7 @@ module lockstep_selftest
   always_ff @(posedge clk) begin
     if (rst) begin
       busy_q      <= 1'b0;
+      inject_q    <= 1'b0;
       group_q     <= '0;
       bit_q       <= '0;
       done_q      <= 1'b0;
@@ -57,6 +61,7 @@ module lockstep_selftest
       syndrome_q  <= '0;
     end else if (start_accepted) begin
       busy_q      <= 1'b1;
+      inject_q    <= 1'b1;
       group_q     <= '0;
       bit_q       <= '0;
       done_q      <= 1'b0;
@@ -67,12 +72,15 @@ module lockstep_selftest
         // Not judged: the comparison stopped (a side or the comparator reset).
         busy_q  <= 1'b0;
         abort_q <= 1'b1;
-      end else begin
+      end else if (inject_q) begin
         if (missed != '0) begin
           syndrome_q  <= syndrome_q | missed;
           last_fail_q <= 1'b1;
           error_q     <= 1'b1;
         end
+        inject_q <= 1'b0;
+      end else begin
+        inject_q <= 1'b1;
         if (last_bit_of_group && last_group) begin
           busy_q <= 1'b0;
           done_q <= 1'b1;

@@ -31,10 +31,11 @@ module lockstep_cmp_checker
   // Consecutive clocks before this one without a comparator or master reset.
   int unsigned quiet_clocks;
   bit [7:0] edges_seen;
-  bit [10:0] busy_clocks;  // clocks of the running self-test before this one
+  bit [11:0] busy_clocks;  // clocks of the running self-test before this one
   bit started;
   bit history_valid;
   logic [GROUPS-1:0] real_mismatch;
+  logic injecting;  // even clocks of a self-test inject, odd ones are clean
   logic st_miss;
 
   initial begin
@@ -54,7 +55,8 @@ module lockstep_cmp_checker
   assign started       = edges_seen != 0;
   assign history_valid = edges_seen > 8'(DELAY);
   assign real_mismatch = detected & ~expected;
-  assign st_miss       = st_busy && comparing && ((detected & expected) == '0);
+  assign injecting     = st_busy && !busy_clocks[0];
+  assign st_miss       = injecting && comparing && ((detected & expected) == '0);
 
   a_enable_rule :
   assert property (@(posedge clk) disable iff (!history_valid)
@@ -88,25 +90,25 @@ module lockstep_cmp_checker
     rst |=> !error && (syndrome == '0) && !st_busy && !st_error && (st_syndrome == '0))
   else $error("lockstep_cmp: reset did not clear the error and self-test state");
 
-  a_idle_no_injection :
+  a_no_injection :
   assert property (@(posedge clk) disable iff (rst || !started)
-    !st_busy |-> (mask == '0) && (expected == '0))
-  else $error("lockstep_cmp: injection outside a self-test");
+    !injecting |-> (mask == '0) && (expected == '0))
+  else $error("lockstep_cmp: injection outside an injection clock of a self-test");
 
   a_one_injection :
-  assert property (@(posedge clk) disable iff (rst || !started) st_busy |-> $onehot(
+  assert property (@(posedge clk) disable iff (rst || !started) injecting |-> $onehot(
       mask
   ) && $onehot(
       expected
   ))
-  else $error("lockstep_cmp: a self-test clock without exactly one injected bit");
+  else $error("lockstep_cmp: an injection clock without exactly one injected bit");
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     localparam int unsigned Offset = group_offset(GROUP_WIDTHS, g);
     localparam int unsigned Width = int'(GROUP_WIDTHS[g]);
     a_injection_in_group :
     assert property (@(posedge clk) disable iff (rst || !started)
-      st_busy && expected[g] |-> (mask[Offset+:Width] != '0))
+      injecting && expected[g] |-> (mask[Offset+:Width] != '0))
     else $error("lockstep_cmp: injected bit outside the expected group %0d", g);
   end
 
@@ -122,13 +124,13 @@ module lockstep_cmp_checker
 
   a_self_test_runs :
   assert property (@(posedge clk) disable iff (rst || !started)
-    st_busy && comparing && (busy_clocks != 11'(TOTAL_WIDTH - 1)) |=> st_busy)
+    st_busy && comparing && (busy_clocks != 12'(2 * TOTAL_WIDTH - 1)) |=> st_busy)
   else $error("lockstep_cmp: self-test ended before the last bit");
 
   a_self_test_ends :
   assert property (@(posedge clk) disable iff (rst || !started)
-    st_busy && comparing && (busy_clocks == 11'(TOTAL_WIDTH - 1)) |=> !st_busy && st_done)
-  else $error("lockstep_cmp: self-test did not end after TOTAL_WIDTH clocks");
+    st_busy && comparing && (busy_clocks == 12'(2 * TOTAL_WIDTH - 1)) |=> !st_busy && st_done)
+  else $error("lockstep_cmp: self-test did not end after 2 x TOTAL_WIDTH clocks");
 
   a_self_test_abandoned :
   assert property (@(posedge clk) disable iff (rst || !started)

@@ -42,7 +42,8 @@ open point are in the known-issues list at the end of `doc/verification.rst`.
 
 Companion blocks are separate IPs beside the sequencer, each with its own
 directory, file list, flat-port top, checkers and chapter of the
-specification (`doc/companion.rst`, `doc/mmio_bridge.rst`, `doc/wdt.rst`).
+specification (`doc/companion.rst`, `doc/mmio_bridge.rst`, `doc/wdt.rst`,
+`doc/lockstep.rst`).
 They share the register port (`rtl/regport/`) and the `rtl/lib` wrappers; the
 sequencer's top does not change for them.
 
@@ -51,6 +52,8 @@ sequencer's top does not change for them.
 | register port | `reg_port_if` (interface) | `rtl/regport/regport.f`, `rtl/regport/check.f` | 8-bit synchronous port: address (4 to 6 bits), write and read strobes, read data in the strobe's clock |
 | MMIO bridge | `mmio_bridge` | `rtl/mmio_bridge/mmio_bridge.f`, `rtl/mmio_bridge/check.f` | a sequencer program reaches up to four register ports through MMIO registers 28..31; read data and status return through the field write port, a lost field write is retried |
 | windowed watchdog | `overseer_wdt` | `rtl/wdt/wdt.f`, `rtl/wdt/check.f` | counter and windows on its own `wdt_clk`; two-byte key; trips on early service, bad key, timeout; cause register, reset-request pulse, early warning, lock, freeze while halted |
+| lockstep comparator | `lockstep_cmp` | `rtl/lockstep/lockstep.f`, `rtl/lockstep/check.f` | compares a master's outputs, delayed `DELAY` clocks, with a shadow's in up to eight groups; latches the first mismatch with a per-group syndrome; walking self-test of the compare network on command |
+| lockstep sequencer pair | `overseer_seq_lockstep` | `rtl/lockstep/seq_lockstep.f`, `rtl/lockstep/seq_check.f` | two `overseer_seq_top` copies, the shadow `DELAY` clocks behind on one synchronized input stage; only the master drives the pins; every output compared in five groups |
 
 What works, as run on this branch:
 
@@ -71,6 +74,23 @@ What works, as run on this branch:
   that the handshake crossing delivers every load exactly once and never
   loads while the destination may sample. Each proof was also run on a copy
   with a planted fault, and failed there.
+- `make lint` and `make elab` also cover `lockstep_cmp` (with and without
+  its checkers, and at `GROUPS=1 DELAY=1`) and `overseer_seq_lockstep` (at
+  `DELAY` 2 and 3 with the checkers of both copies); the lint waivers of the
+  pair, each with its reason, are in `rtl/lockstep/lockstep.vlt`. `make elab`
+  also synthesizes the pair with the hierarchy kept (`keep_hierarchy` on both
+  copies), prints each copy's cell count (about 17,350 cells each, generic
+  gates, `RAM_BANKS` 2) and fails unless both copies are separate instances
+  within 1% of each other.
+- Formal: `sby -f lockstep_cmp.sby` and `sby -f lockstep_cmp_seq.sby`, run in
+  `formal/lockstep/`, prove by k-induction on `lockstep_cmp` with its delay
+  line, for two group sets, that with the shadow side equal to the master
+  side of `DELAY` clocks earlier neither error output rises, COMPARING
+  follows the enable rule, and the self-test injects exactly one bit inside
+  the expected group. The first was also run on copies with planted faults
+  and failed on each.
+- No bench of the lockstep blocks is in `tests/` yet: the model and tests are
+  written from `doc/lockstep.rst` separately.
 
 Tests of the companion blocks, with models written from their chapters
 (`tests/model/reg_port.py`, `wdt_model.py`, `bridge_model.py`):
@@ -109,7 +129,7 @@ one by one:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the sequencer and on each companion top, with and without checkers; Verible format check of every `.sv` file. Waivers, each with its reason, in `rtl/lint/verilator.vlt`, and one inline in `rtl/mmio_bridge/mmio_bridge.sv` (the MMIO pins it does not read). |
 | `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
-| `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
+| `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory; and synthesizes the lockstep pair with both copies kept apart, printing their cell counts. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`); outside CI, see the known issues for its state. |
 
@@ -128,11 +148,12 @@ one by one:
 | `rtl/regport/` | companion register port: package, interface, protocol checker |
 | `rtl/mmio_bridge/` | `mmio_bridge` companion block |
 | `rtl/wdt/` | `overseer_wdt` companion block |
+| `rtl/lockstep/` | `lockstep_cmp` companion block and the `overseer_seq_lockstep` pair |
 | `rtl/*/check/` | checker modules with the assertions, attached with `bind` |
 | `rtl/overseer_seq.f`, `rtl/overseer_seq_check.f` | file lists used by every tool |
 | `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), test programs (`tests/cases/`) |
 | `doc/` | the specification |
-| `formal/wdt/`, `formal/mmio_bridge/`, `formal/lib/` | SymbiYosys proofs of the watchdog's trip causes, the bridge's command rules and the handshake crossing |
+| `formal/wdt/`, `formal/mmio_bridge/`, `formal/lib/`, `formal/lockstep/` | SymbiYosys proofs of the watchdog's trip causes, the bridge's command rules, the handshake crossing and the lockstep comparator |
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
 | `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
