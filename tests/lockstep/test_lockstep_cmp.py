@@ -159,24 +159,26 @@ async def start_selftest(env):
 
 @cocotb.test()
 async def test_selftest_pass(dut):
-    """ST_BUSY exactly in clocks s + 1 .. s + TOTAL_WIDTH, ST_DONE from s + TOTAL_WIDTH + 1,
-    no error of either kind; a start while busy and a start while not comparing are
-    ignored; a real difference in another group during the self-test is latched; a
-    one-clock difference in the injected group in its injection clock is not (the
-    specification's blind spot)."""
+    """ST_BUSY exactly in clocks s + 1 .. s + 2 x TOTAL_WIDTH, ST_DONE from
+    s + 2 x TOTAL_WIDTH + 1, no error of either kind; a start while busy and a start while
+    not comparing are ignored; a real difference in another group during the self-test
+    is latched at once; a lasting one in the injected group from an injection clock is
+    latched one clock later, in the clean clock; a one-clock difference in the injected
+    group in its injection clock is not (the specification's blind spot)."""
     env = await started(dut, seed=4)
     total = env.total
     start = await start_selftest(env)
     busy_clocks = []
     second_start = start + 1 + min(2, total - 1)
-    for _ in range(total + 2):
+    for _ in range(2 * total + 2):
         if env.clock_index == second_start:
             # A second start while busy: ignored (checked by the model every clock).
             await env.write(lm.REG_CTRL, lm.CTRL_ST_START)
             continue
         if await env.status() & lm.STATUS_ST_BUSY:
             busy_clocks.append(env.clock_index - 1)
-    expected = [clock for clock in range(start + 1, start + total + 1) if clock != second_start]
+    expected = [clock for clock in range(start + 1, start + 2 * total + 1)
+                if clock != second_start]
     assert busy_clocks == expected, (
         f"ST_BUSY in clocks {busy_clocks[:3]}..{busy_clocks[-3:]}, start {start}")
     status = await env.status()
@@ -196,8 +198,8 @@ async def test_selftest_pass(dut):
     # A one-clock difference on the bit under injection, in its injection clock: missed.
     if env.model.groups > 1:
         start = await start_selftest(env)
-        offset = env.model.offsets[1]  # bit 0 of group 1, injected in clock s + 1 + offset
-        await env.idle(offset)
+        offset = env.model.offsets[1]  # bit 0 of group 1, injected in clock s + 1 + 2 offset
+        await env.idle(2 * offset)
         await env.clock(shadow=env.lagged_master() ^ (1 << offset))
         await env.idle(2)
         assert int(dut.lockstep_error.value) == 0, "difference in the injected group latched"
@@ -211,6 +213,24 @@ async def test_selftest_pass(dut):
         assert await env.status() & lm.STATUS_ST_DONE
         assert int(dut.selftest_error.value) == 0
 
+    # A difference lasting two clocks from the injection clock of its own bit: latched in
+    # the clean clock after it, one clock later than without a self-test.
+    env.pins["rst_n"] = 0
+    await env.idle(1)
+    env.pins["rst_n"] = 1
+    await env.until_comparing()
+    start = await start_selftest(env)
+    bit = env.rng.randrange(total)
+    await env.idle(2 * bit)
+    errors = []
+    for _ in range(2):
+        outputs = await env.clock(shadow=env.lagged_master() ^ (1 << bit))
+        errors.append(outputs.lockstep_error)
+    errors.append((await env.clock()).lockstep_error)
+    # Without a self-test the error would show in the second clock already.
+    assert errors == [0, 0, 1], f"lockstep_error in the three clocks: {errors}"
+    assert await env.read(lm.REG_SYNDROME) == 1 << env.model.group_of_bit(bit)
+
 
 @cocotb.test()
 async def test_selftest_abandon(dut):
@@ -219,7 +239,7 @@ async def test_selftest_abandon(dut):
     env = await started(dut, seed=5)
     for name in ("master_rst_n", "shadow_rst_n", "rst_n"):
         await start_selftest(env)
-        await env.idle(env.rng.randrange(env.total))
+        await env.idle(env.rng.randrange(2 * env.total))
         env.pins[name] = 0
         await env.idle(2)
         env.pins[name] = 1
@@ -296,12 +316,12 @@ async def test_selftest_fail(dut):
     net = dut.u_compare.mismatch
     group = env.rng.randrange(model.groups)
     start = await start_selftest(env)
-    first = start + 1 + model.offsets[group]
+    first = start + 1 + 2 * model.offsets[group]
     await env.idle(first - env.clock_index)
-    # Stuck at 0 through the group's injection clocks, where no other group differs: the
-    # same as that group's mismatch signal stuck at 0.
+    # Stuck at 0 through the group's injection and clean clocks, where no other group
+    # differs: the same as that group's mismatch signal stuck at 0.
     force_mismatch(env, net, 0)
-    await env.idle(model.widths[group])
+    await env.idle(2 * model.widths[group])
     release_mismatch(env, net)
     while model.st_busy:
         await env.status()

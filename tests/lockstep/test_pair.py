@@ -104,18 +104,18 @@ async def test_random_program(dut):
 # Self-test
 # ---------------------------------------------------------------------------
 async def selftest_sequence(env):
-    """ST_START, then STATUS read in each of the next TOTAL_WIDTH + 1 clocks."""
+    """ST_START, then STATUS read in each of the next 2 x TOTAL_WIDTH + 1 clocks."""
     accesses = [(1, 0, lm.REG_CTRL, lm.CTRL_ST_START)]
-    accesses += [(0, 1, lm.REG_STATUS, 0)] * (TOTAL_WIDTH + 1)
+    accesses += [(0, 1, lm.REG_STATUS, 0)] * (2 * TOTAL_WIDTH + 1)
     return (await env.port_sequence(accesses))[1:]
 
 
 @cocotb.test()
 async def test_selftest(dut):
     """Pass path on the running pair with a frame on the line: ST_BUSY for exactly
-    TOTAL_WIDTH clocks, then ST_DONE, no error. Fail path: the comparator's group mismatch
-    signals forced to 0 through a self-test: every group in ST_SYNDROME, selftest_error,
-    and no lockstep_error."""
+    2 x TOTAL_WIDTH clocks, then ST_DONE, no error. Fail path: the comparator's group
+    mismatch signals forced to 0 through a self-test: every group in ST_SYNDROME,
+    selftest_error, and no lockstep_error."""
     env = await started(dut, seed=205)
     await env.command(fm.CmdRun, expect=fm.StatusAck)
     frame = fm.request(fm.CmdStatus, env.next_seq())
@@ -124,7 +124,7 @@ async def test_selftest(dut):
     await env.bit_times(15)
     statuses = await selftest_sequence(env)
     busy = [index for index, status in enumerate(statuses) if status & lm.STATUS_ST_BUSY]
-    assert busy == list(range(TOTAL_WIDTH)), f"ST_BUSY in {busy[:2]}..{busy[-2:]}"
+    assert busy == list(range(2 * TOTAL_WIDTH)), f"ST_BUSY in {busy[:2]}..{busy[-2:]}"
     syndrome = await env.reg_read(lm.REG_SYNDROME)
     assert statuses[-1] == lm.STATUS_COMPARING | lm.STATUS_ST_DONE, (
         f"STATUS {statuses[-1]:#04x} after the self-test, SYNDROME {syndrome:#04x}, "

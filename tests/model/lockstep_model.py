@@ -148,6 +148,7 @@ class LockstepCmpModel:
         self.syndrome = 0
         self.st_busy = 0
         self.st_bit = 0
+        self.st_clean = 0  # 0: the injection clock of st_bit, 1: the clean clock after it
         self.st_done = 0
         self.st_last_fail = 0
         self.st_abort = 0
@@ -181,7 +182,7 @@ class LockstepCmpModel:
         self.comparing = comparing
         master_q = self.master_line[0]
         injected_group = None
-        if self.known and self.st_busy:
+        if self.known and self.st_busy and not self.st_clean:
             # The injection: master operand 0, shadow operand 1 on the walked bit.
             bit = 1 << self.st_bit
             injected_group = self.group_of_bit(self.st_bit)
@@ -220,6 +221,7 @@ class LockstepCmpModel:
                 self.st_done = self.st_last_fail = self.st_abort = 0
                 self.st_busy = 1
                 self.st_bit = 0
+                self.st_clean = 0
         self.blocked = self.blocked[1:] + [blocked_now]
         self.master_line = self.master_line[1:] + [master_data]
         self.cmp_reset.push(rst_n)
@@ -228,17 +230,21 @@ class LockstepCmpModel:
         return outputs
 
     def judge(self, comparing, mismatch, group):
-        """The self-test's verdict on its injection clock."""
+        """The self-test at the edge ending one of its clocks: an injection clock is
+        judged, a clean clock moves to the next bit or ends the walk."""
         if not comparing:
             self.st_busy = 0
             self.st_abort = 1
             return
-        if not mismatch >> group & 1:
-            self.st_syndrome |= 1 << group
-            self.st_last_fail = 1
-            self.st_error = 1
-        if self.st_bit == self.total - 1:
+        if not self.st_clean:
+            if not mismatch >> group & 1:
+                self.st_syndrome |= 1 << group
+                self.st_last_fail = 1
+                self.st_error = 1
+            self.st_clean = 1
+        elif self.st_bit == self.total - 1:
             self.st_busy = 0
             self.st_done = 1
         else:
             self.st_bit += 1
+            self.st_clean = 0
