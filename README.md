@@ -147,7 +147,13 @@ Tests of the companion blocks, with models written from their chapters
   stuck outputs are detected after 1 (shadow) or `DELAY` + 1 (master) clocks
   with the group's syndrome. `lockstep_pair` (all checkers) is a known
   failure at power-up (see the chapter's known issues); `lockstep_pair_faults`
-  runs every pair test without the copies' checkers and passes.
+  runs every pair test without the copies' checkers and passes. The lockstep
+  benches were also run, without the lockstep checkers, on copies of the RTL
+  with one planted fault each (enable one clock early, injected group not
+  excluded from the real mismatch, syndrome taking later mismatches, verdict
+  ignoring the detection, clean clocks excluded as well, the shadow's input
+  delay one clock long, the shadow's reset released one clock early) and
+  failed on each; these runs are not part of `make test`.
 
 Not yet: coverage, mutation and layout runs of the companion blocks. Their
 known issues are listed at the end of each block's chapter.
