@@ -112,11 +112,14 @@ async def selftest_sequence(env):
 
 @cocotb.test()
 async def test_selftest(dut):
-    """Pass path on the running pair with a frame on the line: ST_BUSY for exactly
-    2 x TOTAL_WIDTH clocks, then ST_DONE, no error. Fail path: the comparator's group
-    mismatch signals forced to 0 through a self-test: every group in ST_SYNDROME,
-    selftest_error, and no lockstep_error."""
+    """ID and CONFIG of the pair's comparator. Pass path on the running pair with a frame on
+    the line: ST_BUSY for exactly 2 x TOTAL_WIDTH clocks, then ST_DONE, no error. Fail
+    path: the comparator's group mismatch signals forced to 0 through a self-test: every
+    group in ST_SYNDROME, selftest_error, and no lockstep_error."""
     env = await started(dut, seed=205)
+    config = (DELAY << 4) | len(lm.PAIR_GROUPS)
+    assert await env.reg_read(lm.REG_ID) == lm.LOCKSTEP_ID
+    assert await env.reg_read(lm.REG_CONFIG) == config, "CONFIG"
     await env.command(fm.CmdRun, expect=fm.StatusAck)
     frame = fm.request(fm.CmdStatus, env.next_seq())
     expected = env.model.execute(frame)
