@@ -50,4 +50,5 @@ Where this specification departs from a reference document it says so
 .. include:: safe_out.rst
 .. include:: wdt.rst
 .. include:: icap.rst
+.. include:: lockstep.rst
 .. include:: verification.rst

@@ -91,9 +91,12 @@ def run_one(bench):
 
     runner = get_runner("verilator")
     build_dir = BUILD / bench.name
+    sources = [source for path in bench.file_lists for source in file_list(path)] + [
+        REPO / source for source in bench.sources]
+    # Verilator control files first: the runner takes the language from the last source.
+    sources.sort(key=lambda path: Path(path).suffix != ".vlt")
     runner.build(
-        sources=[source for path in bench.file_lists for source in file_list(path)]
-        + [REPO / source for source in bench.sources],
+        sources=sources,
         hdl_toplevel=bench.toplevel,
         build_args=VERILATOR_ARGS,
         parameters=bench.parameters,
@@ -177,13 +180,20 @@ def main():
             for line in output.splitlines():
                 if "FIGURE" in line:
                     print(f"[{bench.name}] {line.strip()}")
+            # bench::* lists a whole bench, a crash of its simulation included.
+            whole = expected.get(f"{bench.name}::*")
             if outcomes is None:
+                if whole is not None:
+                    print(f"KNOWN FAILURE: {whole}\n         {bench.name} (bench did not finish)")
+                    continue
                 problems.append(f"{bench.name}: {output}")
                 continue
             if not outcomes:
                 problems.append(f"{bench.name}: no test ran")
             for test, passed in outcomes:
                 key = f"{bench.name}::{test}"
+                if key not in expected and whole is not None:
+                    expected[key] = whole
                 if passed:
                     verdict = "PASS" if key not in expected else "PASS (listed as known failure)"
                 elif key in expected:

@@ -43,7 +43,7 @@ open point are in the known-issues list at the end of `doc/verification.rst`.
 Companion blocks are separate IPs beside the sequencer, each with its own
 directory, file list, flat-port top, checkers and chapter of the
 specification (`doc/companion.rst`, `doc/mmio_bridge.rst`, `doc/wdt.rst`,
-`doc/icap.rst`).
+`doc/icap.rst`, `doc/lockstep.rst`).
 They share the register port (`rtl/regport/`) and the `rtl/lib` wrappers; the
 sequencer's top does not change for them.
 
@@ -54,6 +54,8 @@ sequencer's top does not change for them.
 | MMIO bridge | `mmio_bridge` | `rtl/mmio_bridge/mmio_bridge.f`, `rtl/mmio_bridge/check.f` | a sequencer program reaches up to four register ports through MMIO registers 28..31; read data and status return through the field write port, a lost field write is retried |
 | windowed watchdog | `overseer_wdt` | `rtl/wdt/wdt.f`, `rtl/wdt/check.f` | counter and windows on its own `wdt_clk`; two-byte key; trips on early service, bad key, timeout; cause register, reset-request pulse, early warning, lock, freeze while halted |
 | debounced input capture | `overseer_icap` | `rtl/icap/icap.f`, `rtl/icap/check.f` | `CHANNELS` (1..8, default 4) synchronized inputs, debounced in ticks of one shared 16-bit prescaler; edge select, 16-bit timestamp captures with overrun flag (old capture kept), atomic 16-bit reads, PENDING and MASK, one `irq` output per channel for the sequencer's IRQ pins |
+| lockstep comparator | `lockstep_cmp` | `rtl/lockstep/lockstep.f`, `rtl/lockstep/check.f` | compares a master's outputs, delayed `DELAY` clocks, with a shadow's in up to eight groups; latches the first mismatch with a per-group syndrome; walking self-test of the compare network on command |
+| lockstep sequencer pair | `overseer_seq_lockstep` | `rtl/lockstep/seq_lockstep.f`, `rtl/lockstep/seq_check.f` | two `overseer_seq_top` copies, the shadow `DELAY` clocks behind on one synchronized input stage; only the master drives the pins; every output compared in five groups |
 
 What works, as run on this branch:
 
@@ -96,9 +98,25 @@ What works, as run on this branch:
   debounce rule holds; the same properties are concurrent assertions in the
   bound checkers. The proof was run on four copies with a planted fault
   each, and failed on each.
+- `make lint` and `make elab` also cover `lockstep_cmp` (with and without
+  its checkers, and at `GROUPS=1 DELAY=1`) and `overseer_seq_lockstep` (at
+  `DELAY` 2 and 3 with the checkers of both copies); the lint waivers of the
+  pair, each with its reason, are in `rtl/lockstep/lockstep.vlt`. `make elab`
+  also synthesizes the pair with the hierarchy kept (`keep_hierarchy` on both
+  copies), prints each copy's cell count (about 17,350 cells each, generic
+  gates, `RAM_BANKS` 2) and fails unless both copies are separate instances
+  within 1% of each other.
+- Formal: `sby -f lockstep_cmp.sby` and `sby -f lockstep_cmp_seq.sby`, run in
+  `formal/lockstep/`, prove by k-induction on `lockstep_cmp` with its delay
+  line, for two group sets, that with the shadow side equal to the master
+  side of `DELAY` clocks earlier neither error output rises, COMPARING
+  follows the enable rule, and the self-test injects exactly one bit inside
+  the expected group. The first was also run on copies with planted faults
+  and failed on each.
 
 Tests of the companion blocks, with models written from their chapters
-(`tests/model/reg_port.py`, `wdt_model.py`, `bridge_model.py`, `icap_model.py`):
+(`tests/model/reg_port.py`, `wdt_model.py`, `bridge_model.py`,
+`icap_model.py`, `safe_out_model.py`, `lockstep_model.py`):
 - `wdt_directed` and `wdt_sweep` (`tests/wdt/`): the register port and the
   COUNT read side effect, enable by register and strap, every trip cause,
   the window edges mid-tick and at exact edges, the warning point, lock,
@@ -139,7 +157,30 @@ Tests of the companion blocks, with models written from their chapters
   `tests/cases/safe_out_wdt.asm`: the program configures and unlocks the driver
   and writes its COMMAND through the bridge; a serviced loop keeps it
   unlocked, a stalled program trips the watchdog, whose trip forces the safe
-  state.
+  state;
+- `lockstep_cmp_default`, `lockstep_cmp_pair_groups`, `lockstep_cmp_one_bit`,
+  `lockstep_cmp_random_a`, `lockstep_cmp_random_b` (`tests/lockstep/`,
+  model `tests/model/lockstep_model.py`): `lockstep_cmp` at five parameter
+  sets (up to 8 groups, `DELAY` 1 to 15), every output compared with the
+  model in every clock: register map, enable timing around each side's
+  release, latency and syndrome of a difference on either side in every
+  group, self-test pass, abandon and fail paths (a forced mismatch signal),
+  random sequences;
+- `lockstep_pair` and `lockstep_pair_faults` (`tests/lockstep/`, harness
+  `tb_overseer_seq_lockstep.sv`, BAUD_DIV 4): `overseer_seq_lockstep` runs the
+  command flow and random programs against the frame and ISA models with no
+  false mismatch, the self-test on the running pair, resets in operation with
+  the reset table's timing; a flop inverted in each group of each copy and
+  stuck outputs are detected after 1 (shadow) or `DELAY` + 1 (master) clocks
+  with the group's syndrome. `lockstep_pair` (all checkers) is a known
+  failure at power-up (see the chapter's known issues); `lockstep_pair_faults`
+  runs every pair test without the copies' checkers and passes. The lockstep
+  benches were also run, without the lockstep checkers, on copies of the RTL
+  with one planted fault each (enable one clock early, injected group not
+  excluded from the real mismatch, syndrome taking later mismatches, verdict
+  ignoring the detection, clean clocks excluded as well, the shadow's input
+  delay one clock long, the shadow's reset released one clock early) and
+  failed on each; these runs are not part of `make test`.
 
 Not yet: coverage, mutation and layout runs of the companion blocks. Their
 known issues are listed at the end of each block's chapter.
@@ -161,7 +202,7 @@ one by one:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the sequencer and on each companion top, with and without checkers; Verible format check of every `.sv` file. Waivers, each with its reason, in `rtl/lint/verilator.vlt`, and one inline in `rtl/mmio_bridge/mmio_bridge.sv` (the MMIO pins it does not read). |
 | `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
-| `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
+| `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory; and synthesizes the lockstep pair with both copies kept apart, printing their cell counts. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`); outside CI, see the known issues for its state. |
 
@@ -180,11 +221,12 @@ one by one:
 | `rtl/regport/` | companion register port: package, interface, protocol checker |
 | `rtl/mmio_bridge/` | `mmio_bridge` companion block |
 | `rtl/wdt/` | `overseer_wdt` companion block |
+| `rtl/lockstep/` | `lockstep_cmp` companion block and the `overseer_seq_lockstep` pair |
 | `rtl/*/check/` | checker modules with the assertions, attached with `bind` |
 | `rtl/overseer_seq.f`, `rtl/overseer_seq_check.f` | file lists used by every tool |
 | `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), test programs (`tests/cases/`) |
 | `doc/` | the specification |
-| `formal/wdt/`, `formal/mmio_bridge/`, `formal/lib/` | SymbiYosys proofs of the watchdog's trip causes, the bridge's command rules and the handshake crossing |
+| `formal/wdt/`, `formal/mmio_bridge/`, `formal/lib/`, `formal/lockstep/` | SymbiYosys proofs of the watchdog's trip causes, the bridge's command rules, the handshake crossing and the lockstep comparator |
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
 | `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
