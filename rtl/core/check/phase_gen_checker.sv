@@ -11,13 +11,15 @@ module phase_gen_checker
     input logic       fetch_enable
 );
 
-  // Random initial state: the first clock edge can come before the
-  // asynchronous reset has reached the flops, so checking starts one edge later.
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops, so checking starts once the reset has been seen at a clock edge.
   bit   armed;
   logic checks_off;
 
   initial armed = 1'b0;
-  always @(posedge clk) armed <= 1'b1;
+  always @(posedge clk) begin
+    if (rst) armed <= 1'b1;
+  end
   assign checks_off = rst || !armed;
 
   a_one_hot :

@@ -52,6 +52,15 @@ module cmd_exec_checker
     input logic mmio_write_strobe
 );
 
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops (a copy whose reset input starts asserted without an edge), so
+  // checking starts only once the reset has been seen at a clock edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // Longest time from a descriptor to its header with frame_tx idle: a
   // 32-byte RAM read while running (a grant in three clocks of every four).
   localparam int unsigned AnswerClocksMax = 128;
@@ -190,7 +199,7 @@ module cmd_exec_checker
   // like a rising edge at time 0, before reset has reached any flop.
   default clocking checker_clock @(posedge clk);
   endclocking
-  default disable iff (rst || $time == 0);
+  default disable iff (rst || !reset_seen);
 
   // ---------------------------------------------------------------------------
   // Response port handshakes

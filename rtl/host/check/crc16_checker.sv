@@ -13,6 +13,15 @@ module crc16_checker
     input logic [15:0] crc_out
 );
 
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops (a copy whose reset input starts asserted without an edge), so
+  // checking starts only once the reset has been seen at a clock edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   function automatic logic [15:0] crc_byte_update(input logic [15:0] crc, input logic [7:0] data);
     logic [7:0] mixed;
     mixed = crc[15:8] ^ data;
@@ -21,21 +30,21 @@ module crc16_checker
   endfunction
 
   a_reset_value :
-  assert property (@(posedge clk) disable iff ($time == 0) rst |=> crc_out == CrcInit)
+  assert property (@(posedge clk) disable iff (!reset_seen) rst |=> crc_out == CrcInit)
   else $error("crc16: not CrcInit after reset");
 
   a_clear :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) clear |=> crc_out == CrcInit)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) clear |=> crc_out == CrcInit)
   else $error("crc16: clear did not load CrcInit");
 
   a_update :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) enable && !clear |=> crc_out == crc_byte_update(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) enable && !clear |=> crc_out == crc_byte_update(
       $past(crc_out), $past(data_in)
   ))
   else $error("crc16: update differs from the byte-wise formula");
 
   a_hold :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) !enable && !clear |=> $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !enable && !clear |=> $stable(
       crc_out
   ))
   else $error("crc16: value changed without clear or enable");

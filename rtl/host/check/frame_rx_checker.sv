@@ -31,6 +31,15 @@ module frame_rx_checker
     input logic                        payload_hold
 );
 
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops (a copy whose reset input starts asserted without an edge), so
+  // checking starts only once the reset has been seen at a clock edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned TimeoutTicks = InterByteTimeoutBits * OversampleRate;
   localparam int unsigned IdleGapTicks = IdleGapBits * OversampleRate;
 
@@ -94,30 +103,30 @@ module frame_rx_checker
   assign frame_nak  = cmd_error inside {NakBadCrc, NakUnknownCommand, NakBadLength};
 
   a_rx_always_ready :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) rx_ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) rx_ready)
   else $error("frame_rx: rx_in.ready low");
 
   a_valid_one_clock :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) cmd_valid |=> !cmd_valid)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_valid |=> !cmd_valid)
   else $error("frame_rx: cmd_out.valid longer than one clock");
 
   a_error_legal :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) cmd_valid |-> (cmd_error == StatusAck) || line_nak
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_valid |-> (cmd_error == StatusAck) || line_nak
       || frame_nak || (cmd_error == NakBusy))
   else $error("frame_rx: illegal descriptor code %0h", cmd_error);
 
   a_frame_after_last_beat :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) cmd_valid && !line_nak |-> $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_valid && !line_nak |-> $past(
       clean_beat && state_crc_lo
   ))
   else $error("frame_rx: frame descriptor not the clock after the CRC_LO beat");
 
   a_last_beat_gives_descriptor :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) clean_beat && state_crc_lo |=> cmd_valid)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) clean_beat && state_crc_lo |=> cmd_valid)
   else $error("frame_rx: CRC_LO beat without a descriptor");
 
   a_line_nak_after_gap :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) cmd_valid && line_nak |-> $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_valid && line_nak |-> $past(
       state_discard
   ) && $past(
       gap_quiet_ticks >= 16'(IdleGapTicks)
@@ -125,64 +134,64 @@ module frame_rx_checker
   else $error("frame_rx: line-error NAK before the idle gap");
 
   a_gap_gives_nak :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     state_discard && rx_quiet && (gap_quiet_ticks >= 16'(IdleGapTicks)) |=> cmd_valid && line_nak)
   else $error("frame_rx: idle gap ended without its NAK");
 
   // A frame is abandoned without a line error only after more than
   // InterByteTimeoutBits of ticks without a beat, and then it must be.
   a_timeout_after_quiet :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     in_frame && !rx_valid ##1 state_discard |-> $past(
       beat_ticks > 16'(TimeoutTicks)
   ))
   else $error("frame_rx: frame abandoned before the inter-byte timeout");
 
   a_timeout_taken :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     in_frame && !rx_valid && (beat_ticks > 16'(TimeoutTicks)) |=> state_discard)
   else $error("frame_rx: inter-byte timeout not taken");
 
   a_line_nak_sequence_zero :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     cmd_valid && line_nak |-> cmd_sequence_number == '0)
   else $error("frame_rx: line-error NAK with a SEQ");
 
   a_ack_length_legal :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     cmd_valid && (cmd_error == StatusAck) |-> length_is_legal(
       cmd_command, cmd_length
   ))
   else $error("frame_rx: ACK with an illegal length");
 
   a_ack_crc_matches :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     cmd_valid && (cmd_error == StatusAck) |-> cmd_crc == crc_value)
   else $error("frame_rx: ACK with a CRC that does not match");
 
   a_bad_crc_differs :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     cmd_valid && (cmd_error == NakBadCrc) |-> cmd_crc != crc_value)
   else $error("frame_rx: bad-CRC NAK with a matching CRC");
 
   a_payload_index_bound :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) state_payload |-> payload_index <= last_index)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state_payload |-> payload_index <= last_index)
   else $error("frame_rx: payload index past LEN");
 
   // Payload ownership: the buffer is cmd_exec's while it holds it.
   a_payload_stable_held :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) payload_hold |=> $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) payload_hold |=> $stable(
       cmd_payload
   ))
   else $error("frame_rx: payload buffer written while cmd_exec holds it");
 
   a_held_frame_busy :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     cmd_valid && !line_nak && held_in_frame |-> cmd_error == NakBusy)
   else $error("frame_rx: frame with a payload byte dropped under the hold not answered NakBusy");
 
   a_busy_only_held :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     cmd_valid && (cmd_error == NakBusy) |-> held_in_frame)
   else $error("frame_rx: NakBusy descriptor without a payload byte under the hold");
 

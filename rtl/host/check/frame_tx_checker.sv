@@ -23,6 +23,15 @@ module frame_tx_checker
     input logic                   state_drain
 );
 
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops (a copy whose reset input starts asserted without an edge), so
+  // checking starts only once the reset has been seen at a clock edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   logic                   header_beat;
   logic                   payload_beat;
   logic                   tx_beat;
@@ -88,94 +97,94 @@ module frame_tx_checker
   end
 
   a_tx_valid_holds :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) tx_valid && !tx_ready |=> tx_valid)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) tx_valid && !tx_ready |=> tx_valid)
   else $error("frame_tx: tx_out.valid dropped before ready");
 
   a_tx_data_stable :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) tx_valid && !tx_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) tx_valid && !tx_ready |=> $stable(
       tx_data
   ))
   else $error("frame_tx: tx_out.data changed while waiting for ready");
 
   // Obligations of the rsp_if source, checked at this sink too.
   a_hdr_valid_holds :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     hdr_valid && !hdr_ready |=> hdr_valid && $stable(
       {status, sequence_number, length}
   ))
   else $error("frame_tx: rsp_in header changed while waiting for hdr_ready");
 
   a_byte_valid_holds :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     byte_valid && !byte_ready |=> byte_valid && $stable(
       byte_data
   ))
   else $error("frame_tx: rsp_in byte changed while waiting for byte_ready");
 
   a_one_response_at_a_time :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) header_beat |-> !in_response)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) header_beat |-> !in_response)
   else $error("frame_tx: second header taken before the first response ended");
 
   a_idle_means_no_response :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) idle == !in_response)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) idle == !in_response)
   else $error("frame_tx: idle does not match the response in flight");
 
   a_no_byte_outside_response :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) tx_valid |-> in_response)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) tx_valid |-> in_response)
   else $error("frame_tx: byte sent outside a response");
 
   a_no_pull_outside_payload :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     payload_beat |-> in_response && (payload_taken < 8'(expected_length)))
   else $error("frame_tx: payload byte pulled beyond LEN");
 
   a_sof :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     tx_beat && (beat_index == 8'd0) |-> tx_data == SofResponse)
   else $error("frame_tx: first byte is not the response SOF");
 
   a_status :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     tx_beat && (beat_index == 8'd1) |-> tx_data == expected_status)
   else $error("frame_tx: STATUS byte differs from the header");
 
   a_sequence :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     tx_beat && (beat_index == 8'd2) |-> tx_data == expected_sequence)
   else $error("frame_tx: SEQ byte differs from the header");
 
   a_length :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     tx_beat && (beat_index == 8'd3) |-> tx_data == 8'(expected_length))
   else $error("frame_tx: LEN byte differs from the header");
 
   a_payload_in_order :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     tx_beat && (beat_index >= 8'd4) && (beat_index < payload_end)
       |-> (tx_data == last_payload) && (payload_taken == beat_index - 8'd3))
   else $error("frame_tx: payload byte not the one taken from rsp_in");
 
   a_payload_count :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     tx_beat && (beat_index == payload_end) |-> payload_taken == 8'(expected_length))
   else $error("frame_tx: CRC sent before LEN payload bytes");
 
   a_crc_hi :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     tx_beat && (beat_index == payload_end) |-> tx_data == reference_crc[15:8])
   else $error("frame_tx: CRC_HI wrong");
 
   a_crc_lo :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     tx_beat && (beat_index == payload_end + 8'd1) |-> tx_data == reference_crc[7:0])
   else $error("frame_tx: CRC_LO wrong");
 
   a_state_legal :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) state_legal)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state_legal)
   else $error("frame_tx: illegal state");
 
   a_drain_holds_byte :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) state_drain |-> tx_valid)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state_drain |-> tx_valid)
   else $error("frame_tx: waiting for the last byte with none pending");
 
   c_empty_payload :

@@ -19,6 +19,15 @@ module host_init_checker
     input logic       ram_write
 );
 
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops (a copy whose reset input starts asserted without an edge), so
+  // checking starts only once the reset has been seen at a clock edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // Ticks from the start of a frame's first character to the beat of its
   // last one (stop sample 11), and from the start of a character with a line
   // error to its NAK (the stop sample 11 beat, then the idle gap).
@@ -39,7 +48,7 @@ module host_init_checker
 
   default clocking checker_clock @(posedge clk);
   endclocking
-  default disable iff (rst || $time == 0);
+  default disable iff (rst || !reset_seen);
 
   // Request frames are too long to complete within the initialization.
   a_no_frame_during_init :

@@ -19,6 +19,15 @@ module icap_debounce_checker
     input logic         [CHANNELS-1:0]                    event_valid
 );
 
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops (a copy whose reset input starts asserted without an edge), so
+  // checking starts only once the reset has been seen at a clock edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   for (genvar n = 0; n < CHANNELS; n++) begin : g_channel
     logic due;
 
@@ -27,16 +36,16 @@ module icap_debounce_checker
             || (tick && ((32'(count_q[n]) + 1) >= 32'(debounce_ticks[n]))));
 
     a_accept_when_due :
-    assert property (@(posedge clk) disable iff (rst || $time == 0) accept[n] == due)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) accept[n] == due)
     else $error("icap_debounce: channel %0d accepted a change that was not due, or missed one", n);
 
     a_count_range :
-    assert property (@(posedge clk) disable iff (rst || $time == 0) count_q[n] <= 8'd254)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) count_q[n] <= 8'd254)
     else $error("icap_debounce: channel %0d tick count out of range", n);
 
     // A running count holds between ticks and steps by one at a tick.
     a_count_steps_on_tick :
-    assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
         !rst
     ) && (count_q[n] != '0) |-> count_q[n] == $past(
         count_q[n]
@@ -46,7 +55,7 @@ module icap_debounce_checker
     else $error("icap_debounce: channel %0d tick count moved without a tick", n);
 
     a_level_moves_by_accept :
-    assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
         !rst
     ) && (level_q[n] != $past(
         level_q[n]
@@ -56,7 +65,7 @@ module icap_debounce_checker
     else $error("icap_debounce: channel %0d level changed without an acceptance", n);
 
     a_event_by_edge_select :
-    assert property (@(posedge clk) disable iff (rst || $time == 0)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
       event_valid[n] == (accept[n] && edge_selected(
         chan_config[n].edge_sel, sync_in[n]
     )))

@@ -24,14 +24,23 @@ module icap_regs_checker
     input logic [ CHANNELS-1:0][TimeWidth-1:0] cap_q
 );
 
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops (a copy whose reset input starts asserted without an edge), so
+  // checking starts only once the reset has been seen at a clock edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   for (genvar n = 0; n < CHANNELS; n++) begin : g_channel
     a_irq_needs_pending :
-    assert property (@(posedge clk) disable iff (rst || $time == 0)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
       irq_q[n] |-> pending_q[n] && mask_q[n])
     else $error("icap_regs: channel %0d interrupt without a pending capture", n);
 
     a_irq_definition :
-    assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
         !rst
     ) |-> irq_q[n] == (pending_q[n] && mask_q[n] && !$past(
         ack_bits[n]
@@ -39,7 +48,7 @@ module icap_regs_checker
     else $error("icap_regs: channel %0d interrupt differs from PENDING and MASK", n);
 
     a_pending_needs_capture :
-    assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
         !rst
     ) && pending_q[n] && !$past(
         pending_q[n]
@@ -49,12 +58,12 @@ module icap_regs_checker
     else $error("icap_regs: channel %0d PENDING set without a capture", n);
 
     a_capture_from_event :
-    assert property (@(posedge clk) disable iff (rst || $time == 0)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
       capture_load[n] |-> event_valid[n] && (!full_q[n] || cap_lo_read[n]))
     else $error("icap_regs: channel %0d capture loaded without an event, or over an unread one", n);
 
     a_capture_value :
-    assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
         !rst
     ) && $past(
         capture_load[n]
@@ -66,7 +75,7 @@ module icap_regs_checker
     else $error("icap_regs: channel %0d capture is not the event's timestamp and level", n);
 
     a_capture_held :
-    assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
         !rst
     ) && !$past(
         capture_load[n]
@@ -78,7 +87,7 @@ module icap_regs_checker
     else $error("icap_regs: channel %0d held capture changed", n);
 
     a_overrun_source :
-    assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
         !rst
     ) && overrun_q[n] && !$past(
         overrun_q[n]

@@ -12,8 +12,17 @@ module icap_timebase_checker
     input logic [    TimeWidth-1:0] time_q
 );
 
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops (a copy whose reset input starts asserted without an edge), so
+  // checking starts only once the reset has been seen at a clock edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   a_time_counts_ticks :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
       !rst
   ) |-> time_q == TimeWidth'($past(
       time_q
@@ -23,7 +32,7 @@ module icap_timebase_checker
   else $error("icap_timebase: TIME did not count exactly the ticks");
 
   a_prescale_reload :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
       !rst
   ) && $past(
       tick
@@ -33,7 +42,7 @@ module icap_timebase_checker
   else $error("icap_timebase: prescaler not reloaded with PRESCALE at a tick");
 
   a_prescale_count_down :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
       !rst
   ) && !$past(
       tick

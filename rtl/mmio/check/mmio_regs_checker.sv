@@ -27,6 +27,15 @@ module mmio_regs_checker
     input logic                           field_lost
 );
 
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops (a copy whose reset input starts asserted without an edge), so
+  // checking starts only once the reset has been seen at a clock edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   logic                           cpu_in_range;
   logic                           host_in_range;
   logic                           field_in_range;
@@ -69,12 +78,12 @@ module mmio_regs_checker
   end
 
   a_reset_clears :
-  assert property (@(posedge clk) disable iff ($time == 0) rst |=> (value == '0) && (write_event == '0)
+  assert property (@(posedge clk) disable iff (!reset_seen) rst |=> (value == '0) && (write_event == '0)
       && (read_event == '0) && !field_lost)
   else $error("mmio_regs: registers or pulses not cleared by reset");
 
   a_cpu_write :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     cpu_write_strobe && cpu_in_range |=> value[$past(
       cpu_index
   )] == $past(
@@ -83,7 +92,7 @@ module mmio_regs_checker
   else $error("mmio_regs: CPU write did not land");
 
   a_host_write :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) host_lands |=> value[$past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) host_lands |=> value[$past(
       host_index
   )] == $past(
       host_write_data
@@ -91,7 +100,7 @@ module mmio_regs_checker
   else $error("mmio_regs: host write without a CPU write to the register did not land");
 
   a_field_write :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) field_lands |=> value[$past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) field_lands |=> value[$past(
       field_index
   )] == $past(
       field_data
@@ -99,7 +108,7 @@ module mmio_regs_checker
   else $error("mmio_regs: field write without a CPU or host write to the register did not land");
 
   a_hold :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) ##1 ((value ^ $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) ##1 ((value ^ $past(
       value
   )) & $past(
       hold_mask
@@ -107,36 +116,36 @@ module mmio_regs_checker
   else $error("mmio_regs: a register changed without a write");
 
   a_write_lost :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) host_write_lost == same_cpu_host)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) host_write_lost == same_cpu_host)
   else $error("mmio_regs: write_lost does not match a same-register CPU write");
 
   a_field_lost :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) field_collides |=> field_lost)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) field_collides |=> field_lost)
   else $error("mmio_regs: losing field write not signalled");
 
   a_field_lost_only_on_loss :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) !field_collides |=> !field_lost)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !field_collides |=> !field_lost)
   else $error("mmio_regs: field_lost without a losing field write");
 
   a_write_event :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) ##1 write_event == $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) ##1 write_event == $past(
       cpu_writes | host_writes
   ))
   else $error("mmio_regs: write_event differs from the CPU and host write strobes");
 
   a_read_event :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) ##1 read_event == $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) ##1 read_event == $past(
       cpu_reads | host_reads
   ))
   else $error("mmio_regs: read_event differs from the CPU and host read strobes");
 
   a_cpu_read_data :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     cpu_in_range |-> cpu_read_data == value[cpu_index])
   else $error("mmio_regs: CPU read data is not the indexed register");
 
   a_host_read_data :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     host_in_range |-> host_read_data == value[host_index])
   else $error("mmio_regs: host read data is not the indexed register");
 

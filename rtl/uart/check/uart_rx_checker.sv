@@ -26,9 +26,18 @@ module uart_rx_checker
     input logic       start_restart
 );
 
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops (a copy whose reset input starts asserted without an edge), so
+  // checking starts only once the reset has been seen at a clock edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // A beat holds, data and flags unchanged, until it is taken.
   a_valid_holds :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) valid && !ready |=> valid && $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) valid && !ready |=> valid && $stable(
       data
   ) && $stable(
       framing_error
@@ -40,20 +49,20 @@ module uart_rx_checker
   else $error("rx beat changed or dropped before ready");
 
   a_valid_after_reset :
-  assert property (@(posedge clk) disable iff ($time == 0) rst |=> !valid)
+  assert property (@(posedge clk) disable iff (!reset_seen) rst |=> !valid)
   else $error("rx beat valid after reset");
 
   a_error_flags_exclusive :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) !(framing_error && line_break))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(framing_error && line_break))
   else $error("framing_error and line_break both set");
 
   a_break_has_no_data :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) valid && line_break |-> data == 8'h00)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) valid && line_break |-> data == 8'h00)
   else $error("break beat with non-zero data bits");
 
   // Characters complete only on a sampling tick.
   a_beat_on_tick :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) valid && !$past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) valid && !$past(
       valid && !ready
   ) |-> $past(
       tick
@@ -63,7 +72,7 @@ module uart_rx_checker
   // A lost character is remembered only while a beat waits, and is carried
   // by the next beat loaded.
   a_overrun_cause :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $rose(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $rose(
       overrun_pending
   ) |-> $past(
       valid && !ready && tick
@@ -71,7 +80,7 @@ module uart_rx_checker
   else $error("overrun flagged while the last beat was taken");
 
   a_overrun_carried :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $fell(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $fell(
       overrun_pending
   ) && !$past(
       rst
@@ -81,17 +90,17 @@ module uart_rx_checker
   // A beat is offered inside the stop bit (data) or while waiting to re-arm
   // (line error), so line_active is still high when it appears.
   a_beat_while_active :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) $rose(valid) |-> line_active)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $rose(valid) |-> line_active)
   else $error("rx beat offered after line_active fell");
 
   a_line_active_state :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     line_active == (!state_idle || !sample_parked))
   else $error("line_active disagrees with the receiver state");
 
   // A low sample while waiting to re-arm keeps the receiver waiting.
   a_rearm_needs_high :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     state_rearm && tick && !line_sync |=> state_rearm)
   else $error("receiver re-armed on a low line");
 
@@ -107,7 +116,7 @@ module uart_rx_checker
   end
 
   a_start_needs_high_after_reset :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) !seen_high_q |-> state_idle)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !seen_high_q |-> state_idle)
   else $error("receiver left idle before it sampled the line high");
 
   // A character whose stop bit was voted 1 hands over to hunting, and the
@@ -126,16 +135,16 @@ module uart_rx_checker
   end
 
   a_start_at_first_hunt_tick :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
     first_hunt_tick_q && state_idle && tick && !line_sync |=> !state_idle)
   else $error("low line at the first tick after a stop bit not taken as a start");
 
   a_state_known :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) state_known)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state_known)
   else $error("receiver state outside its encoding");
 
   a_vote_count_range :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) 32'(vote_count) <= VoteWindow)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) 32'(vote_count) <= VoteWindow)
   else $error("vote counter out of range");
 
   c_data_beat :

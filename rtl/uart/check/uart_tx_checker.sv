@@ -13,37 +13,46 @@ module uart_tx_checker (
     input logic       loaded
 );
 
+  // Random initial state: a clock edge can come before the reset has reached
+  // the flops (a copy whose reset input starts asserted without an edge), so
+  // checking starts only once the reset has been seen at a clock edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned TicksPerBit = 16;
   localparam int unsigned CharBits = 10;  // start, 8 data, stop
   localparam int unsigned CharTicks = TicksPerBit * CharBits;
 
   // The byte stream source holds its offer until it is taken.
   a_source_holds :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) valid && !ready |=> valid && $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) valid && !ready |=> valid && $stable(
       data
   ))
   else $error("tx byte offer changed or withdrawn before ready");
 
   // One byte at a time: a taken byte blocks the next until its start bit.
   a_one_byte_held :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) valid && ready |=> !ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) valid && ready |=> !ready)
   else $error("tx ready again before the taken byte started");
 
   a_no_ready_while_loaded :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) loaded |-> !ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) loaded |-> !ready)
   else $error("tx ready while a byte is waiting");
 
   a_line_high_in_reset :
-  assert property (@(posedge clk) disable iff ($time == 0) rst |=> tx_line)
+  assert property (@(posedge clk) disable iff (!reset_seen) rst |=> tx_line)
   else $error("tx line low in reset");
 
   a_line_high_idle :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) state_idle |-> tx_line)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state_idle |-> tx_line)
   else $error("tx line low while idle");
 
   // Bit boundaries sit on ticks: the line moves only the clock after a tick.
   a_line_moves_on_tick :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) !$past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !$past(
       rst
   ) && !$past(
       tick
@@ -97,15 +106,15 @@ module uart_tx_checker (
   end
 
   a_start_for_taken_byte :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) start_edge |-> expected_valid_q)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) start_edge |-> expected_valid_q)
   else $error("tx start bit without a byte taken");
 
   a_char_bits :
-  assert property (@(posedge clk) disable iff (rst || $time == 0) mid_bit |-> tx_line == expected_bit)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) mid_bit |-> tx_line == expected_bit)
   else $error("tx line differs from the byte taken");
 
   a_stop_bit_full :
-  assert property (@(posedge clk) disable iff (rst || $time == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       decoding_q && tick && (char_tick_q == CharTicks - 1) |-> tx_line)
   else $error("tx stop bit shorter than 16 ticks");
 
