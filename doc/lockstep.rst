@@ -485,19 +485,10 @@ Known issues
 * With random initial state in simulation, the pair's ``reset_sync`` output
   can start low, so no falling edge reaches the copies' ``reset_sync`` and
   they clear only at the first rising edge of ``clk``; until that edge the
-  copies' flops hold their initial values. The sequencer's checkers skip
-  only an edge at time 0, so a bench of the pair starts ``clk`` with a rising
-  edge at time 0. Hardware, whose asynchronous clear is level-sensitive, is
-  not affected.
-* ``lockstep_pair::*`` (``make test``, listed as a known failure): the case
-  above. Started as the sequencer's benches start (reset pin pulsed low before
-  the first rising edge, half a period in), 17 of the copies' checkers fire in
-  ``u_shadow`` at the first edge on the bench's seed, which stops the
-  simulation before any test runs. A rising edge at time 0 is not reachable
-  from the cocotb bench on Verilator: ``clk`` starts at 1 (random initial
-  state), and an edge made in a later delta of time 0 trips the checkers that
-  skip the first edge rather than time 0 (``regfile_checker``). The same tests
-  run in ``lockstep_pair_faults`` without the copies' checkers and pass there.
+  copies' flops hold their initial values. Every checker therefore starts
+  checking only once it has seen its reset at a clock edge, and
+  ``lockstep_pair`` runs with all checkers on. Hardware, whose asynchronous
+  clear is level-sensitive, is not affected.
 * The pair's fault benches build without the copies' bound checkers: a
   planted fault in a copy breaks that copy's own invariants (PC changed
   outside a commit, line not high when idle and others), which those checkers
