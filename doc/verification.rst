@@ -469,10 +469,11 @@ bench (the first of the review rows at the end of the list).
      - UART beats and core phases are both locked to the clock; the
        four-phase figure comes from ``top_commands_banks16_sync`` (BAUD_DIV
        21) and from ``core_control_banks2`` (requests on ``dbg``)
-   * - checkers ignore the clock edge at simulation time 0
-     - with random initial state Verilator can evaluate an edge at time 0
-       before the reset reaches the flops; every checker has
-       ``disable iff (... || $time == 0)``
+   * - checkers ignore every clock edge before the first one at which they
+       see their reset asserted
+     - with random initial state a clock edge can come before the reset has
+       reached the flops (at time 0, or in a lockstep copy whose reset input
+       starts asserted without an edge); the state is random then
    * - checkers use ``$past`` only on whole vectors declared outside a
        generate loop
      - Verilator 5.052 evaluates ``$past`` of a net declared inside a
