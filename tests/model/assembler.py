@@ -1,8 +1,10 @@
 """Two-pass assembler for the 14-bit instruction table of "PIC16FCORE Extended - a PIC16F
-microcontroller core in VHDL": labels, EQU, ORG, DW, `f,d` and `f,b` operand forms.
+microcontroller core in VHDL": labels, EQU, ORG, DW, `f,d` and `f,b` operand forms, and
+INCLUDE "file" (one level, from include_dir) for routines that programs share.
 assemble(text) returns a list of words indexed by address (gaps filled with fill_word)."""
 
 import re
+from pathlib import Path
 
 PROGRAM_WORDS = 2048
 WORD_MASK = 0x3FFF
@@ -94,9 +96,11 @@ def _evaluate(expression, symbols, here, line_number):
     return result
 
 
-def _parse_lines(text):
-    """Yield (line_number, label, mnemonic, operand text)."""
-    for line_number, raw in enumerate(text.splitlines(), start=1):
+def _parse_lines(text, include_dir=None, including=None):
+    """Yield (line_number, label, mnemonic, operand text); an included file's lines are
+    numbered "N of FILE"."""
+    for number, raw in enumerate(text.splitlines(), start=1):
+        line_number = f"{number} of {including}" if including else number
         line = raw.split(";", 1)[0].strip()
         if not line:
             continue
@@ -112,7 +116,28 @@ def _parse_lines(text):
         if len(parts) == 2 and parts[1].upper().startswith("EQU"):
             yield line_number, None, "EQU", parts[0] + "," + parts[1][3:].strip()
             continue
+        if parts[0].upper() == "INCLUDE":
+            if label:
+                yield line_number, label, None, ""
+            yield from _include(parts[1] if len(parts) > 1 else "", include_dir, including,
+                                line_number)
+            continue
         yield line_number, label, parts[0].upper(), parts[1] if len(parts) > 1 else ""
+
+
+def _include(operand_text, include_dir, including, line_number):
+    """The lines of INCLUDE "name": a file in include_dir, itself without INCLUDE."""
+    match = re.fullmatch(r'"([^"]+)"', operand_text.strip())
+    if not match:
+        raise AssemblyError(f'line {line_number}: INCLUDE takes "file"')
+    if including:
+        raise AssemblyError(f"line {line_number}: INCLUDE inside an included file")
+    if include_dir is None:
+        raise AssemblyError(f"line {line_number}: INCLUDE without an include folder")
+    path = Path(include_dir) / match.group(1)
+    if not path.is_file():
+        raise AssemblyError(f"line {line_number}: no file {path}")
+    yield from _parse_lines(path.read_text(), include_dir, path.name)
 
 
 def _encode(mnemonic, operands, symbols, here, line_number):
@@ -167,9 +192,9 @@ def _encode(mnemonic, operands, symbols, here, line_number):
     raise AssemblyError(f"line {line_number}: unknown mnemonic {mnemonic}")
 
 
-def assemble_with_symbols(text, fill_word=0x0000):
+def assemble_with_symbols(text, fill_word=0x0000, include_dir=None):
     """Return (words, symbols, used_addresses); words covers 0 .. highest used address."""
-    lines = list(_parse_lines(text))
+    lines = list(_parse_lines(text, include_dir))
     symbols = {}
     # Pass 1: addresses of labels, values of EQU
     address = 0
@@ -215,6 +240,6 @@ def assemble_with_symbols(text, fill_word=0x0000):
     return words, symbols, set(image)
 
 
-def assemble(text, fill_word=0x0000):
+def assemble(text, fill_word=0x0000, include_dir=None):
     """Assemble source text to a list of 14-bit words, index = program address."""
-    return assemble_with_symbols(text, fill_word)[0]
+    return assemble_with_symbols(text, fill_word, include_dir)[0]
