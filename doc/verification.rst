@@ -40,6 +40,19 @@ line. Clock period 27.126 ns (36.864 MHz); UART at 115200 baud with
 interface signal is not reachable from cocotb, the matching port inside the
 unit is used.
 
+The system benches of the companion blocks add one level: ``tb_seq_bridge``
+puts ``mmio_bridge`` on the MMIO registers and the field port of
+``tb_overseer_seq`` (instance ``u_seq``, so the program memory is
+``u_harness.u_seq.prog_mem``) and hands the bridge's target ports out.
+``tb_system`` instantiates it with ``overseer_wdt`` on target 0 and, with
+``SAFE_OUT`` = 1, ``overseer_safe_out`` on target 1; ``tb_icap_system`` with
+``overseer_icap`` on target 0. Each top names a block's target port
+``<block>_reg_addr``, ``_wdata``, ``_write``, ``_read`` and ``_rdata``, which
+the shared Python helper of these benches watches. The system programs take
+the bridge's read and write routines, and the watchdog's, from two files in
+``tests/cases`` through the assembler's ``INCLUDE "file"`` (one level, no
+include inside an included file).
+
 Observation points of seq_core
 ==============================
 

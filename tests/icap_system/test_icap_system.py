@@ -14,14 +14,14 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import Event, First, ReadOnly, Timer, ValueChange
+from cocotb.triggers import Event, First, Timer, ValueChange
 from cocotbext.uart import UartSink, UartSource
 
 from icap.icap_env import reset_before_clock
 from icap.icap_stimulus import bounce_runs, merge_runs
 from model import frame_model as fm
 from model import icap_model as im
-from model.assembler import assemble
+from system.system_harness import load_program, program_image, watch_port
 
 CLK_PERIOD = 27128  # ps
 BAUD_DIV = 20
@@ -42,7 +42,8 @@ def now_ps():
 def program(channels):
     """Configuration through the bridge, then an idle loop; the interrupt routine serves
     each channel whose IF is set. Registers: SFR numbers with BANK = 16, so that INDF
-    reaches RAM 0..255 through FSR."""
+    reaches RAM 0..255 through FSR. The bridge's registers and its read and write
+    routines come from tests/cases/bridge_access.asm."""
     serve_calls = "\n".join(f"        BTFSC   INTCON, {n}\n        CALL    serve{n}"
                             for n in range(channels))
     serves = "\n".join(f"""
@@ -50,10 +51,10 @@ serve{n}: BCF     INTCON, {n}
         MOVLW   {n}
         MOVWF   INDF
         INCF    FSR, F
-        MOVLW   {1 << n}
-        MOVWF   WDATA
         MOVLW   {im.REG_PENDING}
-        CALL    bwrite
+        MOVWF   ADDR
+        MOVLW   {1 << n}
+        CALL    write
         MOVLW   {im.REG_CAP_LEVEL}
         CALL    bstore
         MOVLW   {im.cap_lo_addr(n)}
@@ -62,17 +63,15 @@ serve{n}: BCF     INTCON, {n}
         CALL    bstore
         MOVLW   {im.REG_OVERRUN}
         CALL    bstore
-        ANDLW   {1 << n}
-        MOVWF   WDATA
-        MOVLW   {im.REG_OVERRUN}
-        GOTO    bwrite""" for n in range(channels))
+        ANDLW   {1 << n}        ; ADDR still OVERRUN: write back bit {n} only
+        GOTO    write""" for n in range(channels))
     configuration = [(im.REG_PRESCALE_LO, PRESCALE)]
     for n in range(channels):
         configuration += [(im.debounce_addr(n), DEBOUNCE),
                           (im.config_addr(n), im.ENABLE | im.EDGE_BOTH)]
     configuration.append((im.REG_MASK, (1 << channels) - 1))
-    configure = "\n".join(f"        MOVLW   {data}\n        MOVWF   WDATA\n"
-                          f"        MOVLW   {addr}\n        CALL    bwrite"
+    configure = "\n".join(f"        MOVLW   {addr}\n        MOVWF   ADDR\n"
+                          f"        MOVLW   {data}\n        CALL    write"
                           for addr, data in configuration)
     return f"""
 INDF    EQU     16
@@ -80,28 +79,13 @@ STATUS  EQU     17
 INTCON  EQU     18
 FSR     EQU     21
 READY   EQU     23
-ADDR    EQU     28
-WDATA   EQU     29
-CMD     EQU     30
-RDATA   EQU     31
         GOTO    main
         ORG     8
 {serve_calls}
         RETFIE
 {serves}
-; W = register address, WDATA set: one WRITE command, wait for DONE
-bwrite: MOVWF   ADDR
-        MOVLW   1
-        MOVWF   CMD
-wwait:  BTFSS   CMD, 7
-        GOTO    wwait
-        RETURN
-; W = register address: one READ command; the byte goes to RAM[FSR++] and stays in W
-bstore: MOVWF   ADDR
-        MOVLW   2
-        MOVWF   CMD
-rwait:  BTFSS   CMD, 7
-        GOTO    rwait
+; W = register address: one READ; the byte goes to RAM[FSR++] and stays in W
+bstore: CALL    read
         MOVF    RDATA, W
         MOVWF   INDF
         INCF    FSR, F
@@ -116,6 +100,7 @@ main:   MOVLB   16
         MOVLW   {READY_MARKER}
         MOVWF   READY
 idle:   GOTO    idle
+        INCLUDE "bridge_access.asm"
 """
 
 
@@ -142,13 +127,12 @@ class SystemBench:
         """The clock in progress (the bench acts at falling edges)."""
         return (now_ps() - self.first_rise) // CLK_PERIOD
 
-    async def start(self, words):
+    async def start(self, image):
         dut = self.dut
         dut.cap_in.value = 0
         dut.boot_halt.value = 0
         dut.host_txd.value = 1
-        for address, word in enumerate(words):
-            dut.u_seq.prog_mem[address].value = word
+        load_program(dut, image)
         start = await reset_before_clock(dut.rst_n)
         Clock(dut.clk, CLK_PERIOD, unit="ps", impl="gpi").start(start_high=False)
         self.first_rise = start + CLK_PERIOD // 2
@@ -157,8 +141,8 @@ class SystemBench:
         self.sink = UartSink(dut.uart_txd, baud=baud)
         self.source.log.setLevel(logging.WARNING)
         self.sink.log.setLevel(logging.WARNING)
-        for signal in (dut.icap_write, dut.icap_read):
-            cocotb.start_soon(self._strobe_monitor(signal))
+        for write in (True, False):
+            cocotb.start_soon(watch_port(dut, "icap", self._port_access, write))
         cocotb.start_soon(self._irq_monitor())
         self.pins_at.append((0, 0))
         # At the falling edge of clock RESET_CLOCKS: release.
@@ -166,23 +150,11 @@ class SystemBench:
         dut.rst_n.value = 1
         self.model_start = self.now_clock() + RELEASE_CLOCKS
 
-    async def _strobe_monitor(self, signal):
-        dut = self.dut
-        while True:
-            await ValueChange(signal)
-            if not int(signal.value):
-                continue
-            rose = now_ps()
-            await ReadOnly()
-            write = int(dut.icap_write.value)
-            access = im.Access(int(dut.icap_addr.value), bool(write),
-                               int(dut.icap_wdata.value))
-            clock = self.clock_of(rose)
-            self.strobes[clock] = (access, int(dut.icap_rdata.value))
-            await ValueChange(signal)
-            assert now_ps() - rose == CLK_PERIOD, f"strobe of clock {clock} not one clock"
-            if write and access.addr == im.REG_MASK:
-                self.configured.set()
+    def _port_access(self, port_access):
+        access = im.Access(port_access.address, port_access.write, port_access.wdata)
+        self.strobes[self.clock_of(port_access.time)] = (access, port_access.rdata)
+        if access.write and access.addr == im.REG_MASK:
+            self.configured.set()
 
     async def _irq_monitor(self):
         while True:
@@ -277,7 +249,7 @@ async def captures_through_the_sequencer(dut):
     """Every capture is stored by the sequencer's interrupt routine as the model reads it,
     and the records are the model's captures, each once, with the overrun flagged."""
     bench = SystemBench(dut, cocotb.RANDOM_SEED)
-    await bench.start(assemble(program(bench.channels)))
+    await bench.start(program_image(program(bench.channels)))
     configured = bench.configured.wait()
     timeout = Timer(200_000 * CLK_PERIOD, unit="ps")
     assert await First(configured, timeout) is not timeout, "the program never set MASK"

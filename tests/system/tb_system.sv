@@ -1,12 +1,17 @@
-// tb_system: test harness, not a product top. The sequencer with a program memory
-// model, mmio_bridge on its MMIO pins and field port, and overseer_wdt as target 0
-// of the bridge, its core_halted from the sequencer.
-module tb_system (
+// tb_system: test harness, not a product top. The sequencer and mmio_bridge
+// (tb_seq_bridge) with overseer_wdt as target 0, its core_halted from the sequencer;
+// with SAFE_OUT, overseer_safe_out as target 1, its wdt_trip from the watchdog.
+module tb_system #(
+    parameter bit SAFE_OUT = 1'b0
+) (
     input  logic        clk,
     input  logic        rst_n,
     input  logic        wdt_clk,
     input  logic        wdt_rst_n,
     input  logic        enable_strap,
+    input  logic [ 7:0] readback,
+    input  logic        lockstep_error,
+    input  logic        safe_req_n,
     output logic        trip,
     output logic        wdt_trip,
     output logic        wdt_reset_req,
@@ -18,74 +23,50 @@ module tb_system (
     output logic [ 7:0] wdt_reg_wdata,
     output logic        wdt_reg_write,
     output logic        wdt_reg_read,
-    output logic [ 7:0] wdt_reg_rdata
+    output logic [ 7:0] wdt_reg_rdata,
+    output logic [ 4:0] safe_reg_addr,
+    output logic [ 7:0] safe_reg_wdata,
+    output logic        safe_reg_write,
+    output logic        safe_reg_read,
+    output logic [ 7:0] safe_reg_rdata,
+    output logic [ 7:0] out_drive,
+    output logic        safe_state
 );
 
-  // Program memory: 2048 x 14, preloaded by cocotb, read asynchronously.
-  logic [13:0] prog_mem         [2048];
-  logic [10:0] rom_addr;
-  logic [13:0] rom_wdata;
-  logic        rom_we;
-  logic [ 9:0] mmio_write_event;
-  logic [ 4:0] field_wr_addr;
-  logic [ 7:0] field_wr_data;
-  logic        field_wr_strobe;
-  logic        field_wr_lost;
-  logic [ 5:0] tgt_addr;
+  localparam int unsigned Targets = SAFE_OUT ? 2 : 1;
 
-  always_ff @(posedge clk) begin
-    if (rom_we) begin
-      prog_mem[rom_addr] <= rom_wdata;
-    end
-  end
+  logic [        5:0] tgt_addr;
+  logic [        7:0] tgt_wdata;
+  logic [Targets-1:0] tgt_write;
+  logic [Targets-1:0] tgt_read;
+  logic [       15:0] tgt_rdata;  // target 1 above target 0
 
-  overseer_seq_top u_seq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .boot_halt       (1'b0),
-      .rom_addr        (rom_addr),
-      .rom_data        (prog_mem[rom_addr]),
-      .rom_re          (),
-      .rom_we          (rom_we),
-      .rom_wdata       (rom_wdata),
-      .uart_rxd        (1'b1),
-      .uart_txd        (),
-      .irq             (4'b0000),
-      .mmio_value      (mmio_value),
-      .mmio_write_event(mmio_write_event),
-      .mmio_read_event (),
-      .field_wr_addr   (field_wr_addr),
-      .field_wr_data   (field_wr_data),
-      .field_wr_strobe (field_wr_strobe),
-      .field_wr_lost   (field_wr_lost),
-      .core_running    (),
-      .core_halted     (core_halted),
-      .core_faulted    (core_faulted),
-      .fault_code      ()
+  assign tgt_rdata = {safe_reg_rdata, wdt_reg_rdata};
+
+  tb_seq_bridge #(
+      .TARGETS(Targets)
+  ) u_harness (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .boot_halt   (1'b0),
+      .host_txd    (1'b1),
+      .uart_txd    (),
+      .irq         (4'b0000),
+      .mmio_value  (mmio_value),
+      .core_halted (core_halted),
+      .core_faulted(core_faulted),
+      .tgt_addr    (tgt_addr),
+      .tgt_wdata   (tgt_wdata),
+      .tgt_write   (tgt_write),
+      .tgt_read    (tgt_read),
+      .tgt_rdata   (tgt_rdata[8*Targets-1:0])
   );
 
-  mmio_bridge #(
-      .TARGETS(1)
-  ) u_bridge (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mmio_value      (mmio_value),
-      .mmio_write_event(mmio_write_event),
-      .field_wr_addr   (field_wr_addr),
-      .field_wr_data   (field_wr_data),
-      .field_wr_strobe (field_wr_strobe),
-      .field_wr_lost   (field_wr_lost),
-      .tgt_addr        (tgt_addr),
-      .tgt_wdata       (wdt_reg_wdata),
-      .tgt_write       (wdt_reg_write),
-      .tgt_read        (wdt_reg_read),
-      .tgt_rdata       (wdt_reg_rdata),
-      .bridge_busy     (),
-      .status_lost     ()
-  );
-
-  // The watchdog's port is 4 bits wide: it takes the low bits of the bridge's address.
-  assign wdt_reg_addr = tgt_addr[3:0];
+  // Each target takes the low bits of the bridge's address; the write data is shared.
+  assign wdt_reg_addr  = tgt_addr[3:0];
+  assign wdt_reg_wdata = tgt_wdata;
+  assign wdt_reg_write = tgt_write[0];
+  assign wdt_reg_read  = tgt_read[0];
 
   overseer_wdt u_wdt (
       .clk          (clk),
@@ -104,5 +85,37 @@ module tb_system (
       .wdt_reset_req(wdt_reset_req),
       .wdt_warn     (wdt_warn)
   );
+
+  if (SAFE_OUT) begin : g_safe_out
+    assign safe_reg_addr  = tgt_addr[4:0];
+    assign safe_reg_wdata = tgt_wdata;
+    assign safe_reg_write = tgt_write[Targets-1];
+    assign safe_reg_read  = tgt_read[Targets-1];
+
+    overseer_safe_out u_safe_out (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .reg_addr      (safe_reg_addr),
+        .reg_wdata     (safe_reg_wdata),
+        .reg_write     (safe_reg_write),
+        .reg_read      (safe_reg_read),
+        .reg_rdata     (safe_reg_rdata),
+        .out_drive     (out_drive),
+        .readback      (readback),
+        .wdt_trip      (wdt_trip),
+        .lockstep_error(lockstep_error),
+        .safe_req_n    (safe_req_n),
+        .safe_state    (safe_state)
+    );
+  end else begin : g_no_safe_out
+    // No second target: its port and outputs stay quiet.
+    assign safe_reg_addr  = '0;
+    assign safe_reg_wdata = '0;
+    assign safe_reg_write = 1'b0;
+    assign safe_reg_read  = 1'b0;
+    assign safe_reg_rdata = '0;
+    assign out_drive      = '0;
+    assign safe_state     = 1'b0;
+  end
 
 endmodule

@@ -6,19 +6,17 @@ safe_state, the bridge's accesses and their read data) is checked against the dr
 model, fed with the watchdog's trip pin as it stood at each edge and with an ideal load
 on the readback pins."""
 
-from pathlib import Path
-
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from model import safe_out_model as sm
 from model import wdt_model as wm
 from safe_out.safe_out_env import Load, check_clock_values
-from system.test_system_wdt import RDATA, WDT_PERIOD, SystemEnv, program_image
+from system.system_harness import CASES, RDATA, mmio_register, program_image
+from system.test_system_wdt import CLOSED, OPEN, PRESCALE, SystemEnv, run_bench
 from wdt.wdt_env import CLK_PERIOD, now_ps
 
-CASE = Path(__file__).resolve().parents[1] / "cases" / "safe_out_wdt.asm"
-PRESCALE, CLOSED, OPEN = 7, 8, 40
+CASE = CASES / "safe_out_wdt.asm"
 SETTLE, WIDTH, PERIOD, TPEN = 8, 12, 40, 0xF0
 OUTPUTS = 8
 
@@ -70,7 +68,7 @@ class SafeSystemEnv(SystemEnv):
             await ReadOnly()
             rst_n = pins.rst_n = int(dut.rst_n.value)
             pins.addr = int(dut.safe_reg_addr.value)
-            pins.wdata = int(dut.wdt_reg_wdata.value)
+            pins.wdata = int(dut.safe_reg_wdata.value)
             pins.write = int(dut.safe_reg_write.value)
             pins.read = int(dut.safe_reg_read.value)
             if checking:
@@ -88,13 +86,7 @@ async def run_program(dut, services, windows, seed):
     image = program_image(CASE, PRESCALE=PRESCALE, CLOSED=CLOSED, OPEN=OPEN, DELAY=100,
                           SERVICES=services, SETTLE=SETTLE, WIDTH=WIDTH, PERIOD=PERIOD,
                           TPEN=TPEN)
-    env = SafeSystemEnv(dut, image, seed)
-    await env.start()
-    await env.wait_until(now_ps() + windows * (CLOSED + OPEN) * (PRESCALE + 1) * WDT_PERIOD)
-    await env.settle()
-    env.check_outputs()
-    assert not int(dut.core_faulted.value), "the program faulted"
-    return env
+    return await run_bench(SafeSystemEnv(dut, image, seed), windows)
 
 
 @cocotb.test()
@@ -122,7 +114,7 @@ async def watchdog_trip_forces_safe(dut):
     assert int(dut.safe_state.value), "no safe state after the watchdog trip"
     assert int(dut.out_drive.value) == 0, f"out_drive {int(dut.out_drive.value):#04x}"
     assert env.safe_model.cause == sm.WDT_TRIP, f"CAUSE {env.safe_model.cause:#04x}"
-    rdata = int(dut.mmio_value.value) >> (8 * RDATA) & 0xFF
+    rdata = mmio_register(dut, RDATA)
     assert rdata == sm.WDT_TRIP, f"the program read CAUSE {rdata:#04x}"
     assert len(env.drives) >= 3, f"out_drive took only {sorted(env.drives)}"
     env.stop()

@@ -4,19 +4,17 @@ its loop. Every access the bridge makes on the watchdog's port is fed to the wat
 model at its clk edge (the read data is checked against it), and every watchdog output
 edge, the trip and the CAUSE that the program reads back are compared with the model."""
 
-from pathlib import Path
+import re
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
 
 from model import wdt_model as wm
-from model.assembler import assemble_with_symbols
+from model.assembler import AssemblyError, assemble
+from system.system_harness import (CASES, RDATA, load_program, mmio_register, program_image,
+                                   watch_port)
 from wdt.wdt_env import CLK_PERIOD, WdtEnv, now_ps
 
-CASE = Path(__file__).resolve().parents[1] / "cases" / "wdt_service.asm"
-PROGRAM_WORDS = 2048
-UNUSED_WORD = 0x3BFF  # an undefined opcode: a runaway program faults at once
-RDATA = 9
+CASE = CASES / "wdt_service.asm"
 # wdt_clk about 3.1 clk periods; a tick of 8 wdt_clk clocks is about 25 clk clocks.
 WDT_PERIOD = 84100
 PRESCALE, CLOSED, OPEN = 7, 8, 40
@@ -33,53 +31,42 @@ class SystemEnv(WdtEnv):
 
     def drive_inputs(self, strap):
         self.dut.enable_strap.value = strap
-        for address in range(PROGRAM_WORDS):
-            self.dut.prog_mem[address].value = self.program[address]
+        load_program(self.dut, self.program)
 
     def start_monitors(self):
         super().start_monitors()
-        for strobe in (self.dut.wdt_reg_write, self.dut.wdt_reg_read):
-            self.monitors.append(cocotb.start_soon(self._port_monitor(strobe)))
+        for write in (True, False):
+            self.monitors.append(cocotb.start_soon(
+                watch_port(self.dut, "wdt", self._port_access, write)))
 
-    async def _port_monitor(self, strobe):
-        """Each access the bridge makes (its strobes are at least four clocks apart)."""
-        dut = self.dut
-        while True:
-            await RisingEdge(strobe)
-            await ReadOnly()
-            start = self.clk_rise_near(now_ps())
-            address, write = int(dut.wdt_reg_addr.value), int(dut.wdt_reg_write.value)
-            data = int(dut.wdt_reg_wdata.value if write else dut.wdt_reg_rdata.value)
-            self.accesses.append((start, address, write, data))
-            if write:
-                self.model.write(address, data, start + CLK_PERIOD)
-            else:
-                allowed = self.model.read(address, start)
-                assert data in allowed, (
-                    f"watchdog read of {address:#x} at {start}: {data:#04x}, model allows "
-                    f"{sorted(allowed)}")
-            await RisingEdge(dut.clk)
-
-
-def program_image(case=CASE, **symbols):
-    source = "".join(f"{name} EQU {value:#x}\n" for name, value in symbols.items())
-    words, _symbols, used = assemble_with_symbols(source + case.read_text())
-    image = [UNUSED_WORD] * PROGRAM_WORDS
-    for address in used:
-        image[address] = words[address]
-    return image
+    def _port_access(self, access):
+        """Each access the bridge makes, fed to the model at its clk edge."""
+        start = self.clk_rise_near(access.time)
+        data = access.wdata if access.write else access.rdata
+        self.accesses.append((start, access.address, access.write, data))
+        if access.write:
+            self.model.write(access.address, data, start + CLK_PERIOD)
+        else:
+            allowed = self.model.read(access.address, start)
+            assert data in allowed, (
+                f"watchdog read of {access.address:#x} at {start}: {data:#04x}, model "
+                f"allows {sorted(allowed)}")
 
 
 async def run_program(dut, delay, services, windows, seed):
     """Runs the program for about `windows` open windows; returns the bench."""
-    image = program_image(PRESCALE=PRESCALE, CLOSED=CLOSED, OPEN=OPEN, DELAY=delay,
+    image = program_image(CASE, PRESCALE=PRESCALE, CLOSED=CLOSED, OPEN=OPEN, DELAY=delay,
                           SERVICES=services)
-    env = SystemEnv(dut, image, seed)
+    return await run_bench(SystemEnv(dut, image, seed), windows)
+
+
+async def run_bench(env, windows):
+    """Starts the bench and lets its program run for about `windows` open windows."""
     await env.start()
     await env.wait_until(now_ps() + windows * (CLOSED + OPEN) * (PRESCALE + 1) * WDT_PERIOD)
     await env.settle()
     env.check_outputs()
-    assert not int(dut.core_faulted.value), "the program faulted"
+    assert not int(env.dut.core_faulted.value), "the program faulted"
     return env
 
 
@@ -105,7 +92,7 @@ async def stalled_program(dut):
     env = await run_program(dut, delay=100, services=3, windows=4, seed=2)
     trips = env.trips()
     assert list(trips.values()) == [wm.LATE], f"trips {trips}"
-    rdata = int(dut.mmio_value.value) >> (8 * RDATA) & 0xFF
+    rdata = mmio_register(dut, RDATA)
     assert rdata == wm.LATE, f"the program read CAUSE {rdata:#04x}"
     env.stop()
 
@@ -118,3 +105,39 @@ async def early_service(dut):
     assert list(trips.values()) == [wm.EARLY], f"trips {trips}"
     assert services_seen(env) >= 1
     env.stop()
+
+
+@cocotb.test()
+async def program_includes(dut):
+    """The assembler's INCLUDE: both system programs assemble to the words of their text
+    with each included file pasted in its place; an error in an included file names its
+    line there; an INCLUDE in an included file, without an include folder, of a missing
+    file or without quotes is refused with its line."""
+    symbols = dict(PRESCALE=1, CLOSED=2, OPEN=3, DELAY=4, SERVICES=5, SETTLE=6, WIDTH=7,
+                   PERIOD=8, TPEN=9)
+    header = "".join(f"{name} EQU {value}\n" for name, value in symbols.items())
+    for case in (CASE, CASES / "safe_out_wdt.asm"):
+        text = case.read_text()
+        pasted = re.sub(r'^\s*INCLUDE\s+"([^"]+)"\s*$',
+                        lambda match: (CASES / match.group(1)).read_text(), text,
+                        flags=re.MULTILINE)
+        assert "INCLUDE" in text and "INCLUDE" not in pasted
+        expected = assemble(header + pasted)
+        assert len(expected) > 40, f"{case.name}: only {len(expected)} words"
+        assert program_image(case, **symbols)[:len(expected)] == expected, case.name
+    refused = [
+        ('  nop\n  INCLUDE "wdt_service.asm"\n', CASES,
+         "of wdt_service.asm: INCLUDE inside an included file"),
+        ('  INCLUDE "wdt_routines.asm"\n', CASES,
+         "line 6 of wdt_routines.asm: unknown symbol 'SERVICES'"),
+        ('  INCLUDE "bridge_access.asm"\n', None, "line 1: INCLUDE without an include folder"),
+        ('  nop\n  INCLUDE "no_such_file.asm"\n', CASES, "line 2: no file"),
+        ("  INCLUDE bridge_access.asm\n", CASES, 'line 1: INCLUDE takes "file"'),
+    ]
+    for source, include_dir, message in refused:
+        try:
+            assemble(source, include_dir=include_dir)
+        except AssemblyError as error:
+            assert message in str(error), f"{source!r}: {error}"
+        else:
+            raise AssertionError(f"{source!r} assembled")

@@ -109,10 +109,11 @@ Tests of the companion blocks, with models written from their chapters
   sequencer's MMIO registers, compared with its model clock by clock: every
   command and target, BAD_CMD, OVERRUN, lost field writes, reset in a
   command, random sequences;
-- `system_wdt` (`tests/system/`): the sequencer, the bridge and the watchdog
-  running `tests/cases/wdt_service.asm`: a serviced loop does not trip, a
-  stalled program trips LATE and an early service trips EARLY, as the model
-  says;
+- `system_wdt` (`tests/system/`, harness `tb_system.sv` with `SAFE_OUT` = 0):
+  the sequencer, the bridge and the watchdog running
+  `tests/cases/wdt_service.asm`: a serviced loop does not trip, a stalled
+  program trips LATE and an early service trips EARLY, as the model says; the
+  assembler's INCLUDE against the programs' text with the files pasted in;
 - `icap_c4`, `icap_c1` and `icap_c8` (`tests/icap/`, one per `CHANNELS`
   value): the register port, the interrupt latency (printed on `FIGURE`
   lines), the debounce threshold at D - 1, D and D + 1 tick clocks,
@@ -120,7 +121,8 @@ Tests of the companion blocks, with models written from their chapters
   TIME wrap, reset in operation, all channels at once, random sequences;
   every read and every `irq` change is compared with the model clock by
   clock;
-- `icap_system` (`tests/icap_system/`): the sequencer, the bridge and
+- `icap_system` (`tests/icap_system/`, harness `tb_icap_system.sv`): the
+  sequencer, the bridge and
   `overseer_icap` with its `irq` on the sequencer's `irq` pins; the
   interrupt routine reads each capture through the bridge into RAM, read
   back by REG_READ and compared with the model replayed on the recorded pins
@@ -134,12 +136,20 @@ Tests of the companion blocks, with models written from their chapters
   stagger against the chapter's formulas, test-pulse faults, every cause alone
   and together, the asynchronous path and the reset with the clock stopped, the
   unlock rules, reset in operation, and random sequences on four fixed seeds;
-- `system_safe_out` (`tests/system/`, harness `tb_system_safe.sv`): the
-  sequencer, the bridge, the watchdog and the driver running
+- `system_safe_out` (`tests/system/`, harness `tb_system.sv` with `SAFE_OUT` =
+  1): the sequencer, the bridge, the watchdog and the driver running
   `tests/cases/safe_out_wdt.asm`: the program configures and unlocks the driver
   and writes its COMMAND through the bridge; a serviced loop keeps it
   unlocked, a stalled program trips the watchdog, whose trip forces the safe
   state.
+
+The system harnesses wire the sequencer, its program memory and the bridge
+once, in `tests/system/tb_seq_bridge.sv` (instance `u_harness`), and add the
+companion blocks on its target ports; their tests share
+`tests/system/system_harness.py` (program images and loading, the bridge's
+RDATA, a watcher of a target port), and their programs share the bridge's
+read and write routines (`tests/cases/bridge_access.asm`) and the watchdog's
+(`tests/cases/wdt_routines.asm`) through the assembler's INCLUDE.
 
 Not yet: coverage, mutation and layout runs of the companion blocks. Their
 known issues are listed at the end of each block's chapter.
@@ -182,7 +192,7 @@ one by one:
 | `rtl/wdt/` | `overseer_wdt` companion block |
 | `rtl/*/check/` | checker modules with the assertions, attached with `bind` |
 | `rtl/overseer_seq.f`, `rtl/overseer_seq_check.f` | file lists used by every tool |
-| `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), test programs (`tests/cases/`) |
+| `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), system harness (`tests/system/`), test programs (`tests/cases/`) |
 | `doc/` | the specification |
 | `formal/wdt/`, `formal/mmio_bridge/`, `formal/lib/` | SymbiYosys proofs of the watchdog's trip causes, the bridge's command rules and the handshake crossing |
 | `scripts/elab.tcl` | the Yosys elaboration check |
