@@ -112,7 +112,8 @@ bench                           level and parameters          checks
 ``core_irq_banks1``             ``tb_overseer_seq``           interrupts: IF timing, skip cases, RETFIE, INTCON
                                                               write window, clocks per instruction
 ``core_control_banks2``         ``tb_overseer_seq``           halt, run, step, core reset in each phase; halt
-                                                              on a skip; PCL racing a halt; faults
+                                                              on a skip; PCL racing a halt; faults; run and
+                                                              step during the RAM initialization
 ``top_commands``                ``tb_overseer_seq``           every command and NAK cause with state read back;
                                 BAUD_DIV 20                   retransmission; busy; reset in a frame; latency
 ``top_commands_banks16_sync``   RAM_BANKS 16, synchronous     random command sequences; every legal LEN; halt
@@ -428,7 +429,8 @@ Known issues
 ============
 
 Each failing test listed in ``tests/known_failures.txt`` also appears here;
-today that file lists none (``make test`` passes all 20 benches, 158 tests).
+today that file lists none (``tests/run.py --jobs 3`` passes all 27 benches,
+178 tests).
 
 .. list-table::
    :header-rows: 1
@@ -547,3 +549,8 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
      - the core checkers follow each word's parity through the RAM write port
        and assert that a word reads back as written; a deposit with bad
        parity would trip them
+   * - ``tests/run.py --jobs 3`` (all 27 benches) took about 30 minutes on
+       this 8-core machine, shared with a layout run and other builds; the
+       seven release benches simulate about 10 minutes of it
+     - the aim of ten minutes for CI is not met; the glitch benches and
+       ``top_commands`` are still the longest
