@@ -60,7 +60,8 @@ starting in the first clock after the reset is released inside the block.
 
 * The core does not start before the last initialization write: not by the
   strap, not by RUN, not by STEP (``run_req`` and ``step_req`` are ignored
-  meanwhile). With the strap at 0 the first fetch (``rom_re`` = 1, Q1 at
+  up to and including the clock of the last write, D - 1; a request in
+  clock D is taken). With the strap at 0 the first fetch (``rom_re`` = 1, Q1 at
   0x000) is in clock D; with the strap at 1 the core stays halted.
 * Host RAM requests are not granted before clock D; they wait.
 * No other writer touches the RAM during the initialization.

@@ -125,7 +125,8 @@ bench                           level and parameters          checks
 ``core_irq_banks1``             ``tb_overseer_seq``           interrupts: IF timing, skip cases, RETFIE, INTCON
                                                               write window, clocks per instruction
 ``core_control_banks2``         ``tb_overseer_seq``           halt, run, step, core reset in each phase; halt
-                                                              on a skip; PCL racing a halt; faults
+                                                              on a skip; PCL racing a halt; faults; run and
+                                                              step during the RAM initialization
 ``top_commands``                ``tb_overseer_seq``           every command and NAK cause with state read back;
                                 BAUD_DIV 20                   retransmission; busy; reset in a frame; latency
 ``top_commands_banks16_sync``   RAM_BANKS 16, synchronous     random command sequences; every legal LEN; halt
@@ -441,8 +442,7 @@ Known issues
 ============
 
 Each failing test listed in ``tests/known_failures.txt`` also appears here;
-today that file lists one, the boot-strap probe of the ``review_probes``
-bench (the first of the review rows at the end of the list).
+today that file lists none.
 
 .. list-table::
    :header-rows: 1
@@ -520,20 +520,6 @@ bench (the first of the review rows at the end of the list).
        register into the fault decision and every write enable); they have
        not been timed yet
      - ``make pnr`` has not run on the design with these additions
-   * - the specification's overview still says that the data RAM words and
-       the stack entries are not reset, that with the strap at 0 the core is
-       in Q1 at 0x000 no later than the fourth clock after ``rst`` falls, and
-       that ``core_halted`` is 1 "until the strap is taken"
-     - these predate the RAM initialization; the tests follow
-       `Initialization after reset`_ and `Internal registers`_ (RAM cleared,
-       stack entries reset, first fetch in clock ``RAM_BANKS`` x 128)
-   * - ``run_req`` and ``step_req`` during the RAM initialization are tested
-       only in a core bench, forced on ``dbg_if``; whether a request in the
-       clock of the last initialization write is ignored is read from
-       "ignored meanwhile", and the bench expects it ignored
-     - no frame completes during the initialization; the specification does
-       not name that clock, where a request would start Q1 in the same clock
-       as the strap does
    * - a breakpoint and a HALT frame at one boundary: the halted PC of the
        runs without a breakpoint comes from the HALT answer and is checked
        against the count of 4-clock NOP slots since RUN, not predicted by the
@@ -570,3 +556,8 @@ bench (the first of the review rows at the end of the list).
      - the core checkers follow each word's parity through the RAM write port
        and assert that a word reads back as written; a deposit with bad
        parity would trip them
+   * - ``tests/run.py --jobs 3`` (all 27 benches) took about 30 minutes on
+       this 8-core machine, shared with a layout run and other builds; the
+       seven release benches simulate about 10 minutes of it
+     - the aim of ten minutes for CI is not met; the glitch benches and
+       ``top_commands`` are still the longest
