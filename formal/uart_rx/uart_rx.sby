@@ -1,0 +1,14 @@
+# uart_rx with a free line and tick: a short run inside the vote window keeps the bit.
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top uart_rx_formal -f rtl/overseer_seq.f formal/uart_rx/uart_rx_formal.sv
+prep -top uart_rx_formal
+
+[files]
+rtl ../../rtl
+formal/uart_rx/uart_rx_formal.sv uart_rx_formal.sv
