@@ -1,0 +1,15 @@
+# cmd_exec with frame_tx, free core side: one header per descriptor, error descriptors without effect.
+[options]
+mode prove
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top cmd_exec_formal -f rtl/overseer_seq.f formal/cmd_exec/cmd_exec_formal.sv
+prep -top cmd_exec_formal
+
+[files]
+rtl ../../rtl
+formal/cmd_exec/cmd_exec_formal.sv cmd_exec_formal.sv
