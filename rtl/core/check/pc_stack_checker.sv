@@ -66,6 +66,13 @@ module pc_stack_checker
   ))
   else $error("pc_stack: PC, SP or IntReg changed outside a commit");
 
+  a_stack_change_at_commit :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !commit && !reg_write_en && !core_reset |=> $stable(
+      stack
+  ))
+  else $error("pc_stack: stack entry changed outside a commit or a debug write");
+
   // The next PC by the rules of the specification, formed here apart from the
   // unit's own selection: sequential (wrapping), CALL/GOTO target, the popped
   // entry, IntReg, or PC+1 with the PCL or PCH bits replaced.

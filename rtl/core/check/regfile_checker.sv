@@ -43,6 +43,10 @@ module regfile_checker
   assert property (@(posedge clk) disable iff (checks_off) ram_read_phase |-> (read_addr == core_ram_addr))
   else $error("regfile: RAM read port not with the core in Q3");
 
+  a_halted_ram_write_host :
+  assert property (@(posedge clk) disable iff (checks_off) halted && write_enable |-> host_write)
+  else $error("regfile: RAM write by a halted core");
+
   a_grant_requested :
   assert property (@(posedge clk) disable iff (checks_off) host_grant |-> host_read || host_write)
   else $error("regfile: RAM grant without a request");

@@ -116,6 +116,12 @@ module seq_core_checker
       running && (in_q3 || in_q4) |-> (core_ram_addr == expected_ram_addr))
   else $error("seq_core: registered RAM address does not match the instruction");
 
+  // A halted core neither commits nor writes MMIO (RAM: regfile_checker;
+  // stack: pc_stack_checker).
+  a_halted_no_commit :
+  assert property (@(posedge clk) disable iff (checks_off) halted |-> !commit && !mmio_write_strobe)
+  else $error("seq_core: a halted core committed or wrote MMIO");
+
   a_retire_commits :
   assert property (@(posedge clk) disable iff (checks_off) obs_retire |-> commit)
   else $error("seq_core: retire without a commit");

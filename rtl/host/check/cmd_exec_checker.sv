@@ -157,6 +157,22 @@ module cmd_exec_checker
     end
   end
 
+  // A descriptor with an error status taken for execution, until its header
+  logic       error_owed;
+  logic [1:0] error_age;
+
+  always_ff @(posedge clk) begin
+    if (rst || hdr_take) begin
+      error_owed <= 1'b0;
+      error_age  <= '0;
+    end else if (cmd_take && !owed_any && (cmd_error != StatusAck)) begin
+      error_owed <= 1'b1;
+      error_age  <= '0;
+    end else if (error_owed && (error_age != '1)) begin
+      error_age <= error_age + 1'b1;
+    end
+  end
+
   // A top-level clock gets a random start value in simulation, which can look
   // like a rising edge at time 0, before reset has reached any flop.
   default clocking checker_clock @(posedge clk);
@@ -238,6 +254,17 @@ module cmd_exec_checker
   a_retransmit_ack :
   assert property (hdr_valid && exec_owed && exec_repeat |-> rsp_status == StatusAck)
   else $error("retransmission not answered with the stored ACK");
+
+  // A descriptor with an error status has no effect; its NAK header comes in
+  // the third clock after it was taken.
+  a_error_no_effect :
+  assert property (error_owed |-> !(halt_req || run_req || step_req || reset_req || reg_write ||
+          ram_write || prog_write_strobe || mmio_write_strobe))
+  else $error("descriptor with an error status had an effect");
+
+  a_error_answered :
+  assert property (error_owed && (error_age == 2'd2) |-> hdr_valid)
+  else $error("descriptor with an error status not answered in the third clock");
 
   // ---------------------------------------------------------------------------
   // Run control: one-clock pulses, one at a time, only where the core acts

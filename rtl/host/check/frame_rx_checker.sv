@@ -26,7 +26,9 @@ module frame_rx_checker
     input logic                   state_discard,
     input logic                   in_frame,
     input logic [            7:0] payload_index,
-    input logic [            7:0] last_index
+    input logic [            7:0] last_index,
+    input logic [            7:0] rx_data,
+    input logic                   state_hunt
 );
 
   localparam int unsigned TimeoutTicks = InterByteTimeoutBits * OversampleRate;
@@ -154,6 +156,38 @@ module frame_rx_checker
   a_payload_index_bound :
   assert property (@(posedge clk) disable iff (rst || $time == 0) state_payload |-> payload_index <= last_index)
   else $error("frame_rx: payload index past LEN");
+
+  // The CRC of the frame's CMD..PAYLOAD bytes, from the checker's own
+  // byte-wise formula over the beats since the SOF taken while hunting, and
+  // the last two bytes: an ACK needs them equal.
+  function automatic logic [15:0] crc_byte_update(input logic [15:0] crc, input logic [7:0] data);
+    logic [7:0] mixed;
+    mixed = crc[15:8] ^ data;
+    mixed = mixed ^ (mixed >> 4);
+    return {crc[7:0], 8'h00} ^ {mixed[3:0], 12'h000} ^ {3'b000, mixed, 5'b00000} ^ {8'h00, mixed};
+  endfunction
+
+  logic [15:0] frame_crc_all;
+  logic [15:0] frame_crc_but_one;
+  logic [15:0] frame_crc_but_two;
+  logic [15:0] frame_last_two;
+
+  always_ff @(posedge clk) begin
+    if (clean_beat && state_hunt && (rx_data == SofRequest)) begin
+      frame_crc_all <= CrcInit;
+    end else if (clean_beat && !state_hunt) begin
+      frame_crc_all     <= crc_byte_update(frame_crc_all, rx_data);
+      frame_crc_but_one <= frame_crc_all;
+      frame_crc_but_two <= frame_crc_but_one;
+      frame_last_two    <= {frame_last_two[7:0], rx_data};
+    end
+  end
+
+  a_ack_frame_crc :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    cmd_valid && (cmd_error == StatusAck) |-> (frame_last_two == frame_crc_but_two) &&
+      (cmd_crc == frame_last_two))
+  else $error("frame_rx: ACK for a frame whose CRC bytes differ from its CRC");
 
   c_ack :
   cover property (@(posedge clk) disable iff (rst) cmd_valid && (cmd_error == StatusAck));

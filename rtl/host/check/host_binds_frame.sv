@@ -30,7 +30,9 @@ bind frame_rx frame_rx_checker u_frame_rx_checker (
     .state_discard      (state == RX_DISCARD),
     .in_frame           (in_frame),
     .payload_index      (payload_index),
-    .last_index         (last_index)
+    .last_index         (last_index),
+    .rx_data            (rx_in.data),
+    .state_hunt         (state == RX_HUNT)
 );
 
 bind frame_tx frame_tx_checker u_frame_tx_checker (

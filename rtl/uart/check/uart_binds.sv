@@ -28,7 +28,11 @@ bind uart_rx uart_rx_checker u_uart_rx_checker (
     .state_known    (state_q inside {RX_IDLE, RX_START, RX_DATA, RX_STOP, RX_REARM}),
     .sample_parked  (sample_idx_q == SampleParked),
     .vote_count     (vote_count_q),
-    .start_restart  (start_restart)
+    .start_restart  (start_restart),
+    .sample_idx     (sample_idx_q),
+    .state_start    (state_q == RX_START),
+    .state_data     (state_q == RX_DATA),
+    .shift_msb      (shift_q[7])
 );
 
 bind uart_tx uart_tx_checker u_uart_tx_checker (

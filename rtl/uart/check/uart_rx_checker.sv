@@ -23,7 +23,11 @@ module uart_rx_checker
     input logic       state_known,
     input logic       sample_parked,
     input logic [2:0] vote_count,
-    input logic       start_restart
+    input logic       start_restart,
+    input logic [3:0] sample_idx,
+    input logic       state_start,
+    input logic       state_data,
+    input logic       shift_msb
 );
 
   // A beat holds, data and flags unchanged, until it is taken.
@@ -137,6 +141,77 @@ module uart_rx_checker
   a_vote_count_range :
   assert property (@(posedge clk) disable iff (rst || $time == 0) 32'(vote_count) <= VoteWindow)
   else $error("vote counter out of range");
+
+  // The vote: the seven samples of a window that are one level but for a
+  // single run of up to three inverted samples decide that level (start: no
+  // false start unless restarting; data: the shifted bit; stop: no framing
+  // error).
+  function automatic logic one_short_run(input logic [6:0] inverted);
+    logic found;
+    found = (inverted == '0);
+    for (int run = 1; run <= 3; run++) begin
+      for (int first = 0; first + run <= 7; first++) begin
+        if (inverted == 7'(((1 << run) - 1) << first)) found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  logic       window_tick;
+  logic       decide_tick;
+  logic [6:0] window_samples;
+  logic [5:0] earlier_samples;
+
+  assign window_tick = tick && (state_start || state_data || state_stop) &&
+      (32'(sample_idx) >= VoteFirstSample) && (32'(sample_idx) <= VoteLastSample);
+  assign decide_tick = window_tick && (32'(sample_idx) == VoteLastSample);
+  assign window_samples = {earlier_samples, line_sync};
+
+  always_ff @(posedge clk) begin
+    if (window_tick) earlier_samples <= {earlier_samples[4:0], line_sync};
+  end
+
+  a_vote_start_high :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    decide_tick && state_start && !start_restart && one_short_run(
+      ~window_samples
+  ) |=> state_idle)
+  else $error("start bit high but for a short run not taken as a false start");
+
+  a_vote_start_low :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    decide_tick && state_start && !start_restart && one_short_run(
+      window_samples
+  ) |=> state_start)
+  else $error("start bit low but for a short run taken as a false start");
+
+  a_vote_data_high :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    decide_tick && state_data && one_short_run(
+      ~window_samples
+  ) |=> shift_msb)
+  else $error("data bit high but for a short run decided low");
+
+  a_vote_data_low :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    decide_tick && state_data && one_short_run(
+      window_samples
+  ) |=> !shift_msb)
+  else $error("data bit low but for a short run decided high");
+
+  a_vote_stop_high :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    decide_tick && state_stop && one_short_run(
+      ~window_samples
+  ) |=> state_idle)
+  else $error("stop bit high but for a short run taken as a framing error");
+
+  a_vote_stop_low :
+  assert property (@(posedge clk) disable iff (rst || $time == 0)
+    decide_tick && state_stop && one_short_run(
+      window_samples
+  ) |=> state_rearm)
+  else $error("stop bit low but for a short run not taken as a line error");
 
   c_data_beat :
   cover property (@(posedge clk) disable iff (rst) valid && ready && !framing_error && !line_break);

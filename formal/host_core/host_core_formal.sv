@@ -1,0 +1,126 @@
+// host_core_formal: proof harness of cmd_exec, seq_core and prog_mem_port
+// together, with free descriptors, program-memory data, interrupts and strap:
+// the program-memory write strobe reaches the pins only while the core is
+// halted, and every write and read cmd_exec makes finds the core halted.
+module host_core_formal
+  import overseer_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        boot_halt,
+    input logic [   IrqCount-1:0]      irq,
+    input logic [  InsnWidth-1:0]      rom_data,
+    input logic [  DataWidth-1:0]      mmio_cpu_read_data,
+    input logic [  DataWidth-1:0]      mmio_host_read_data,
+    input logic                        mmio_write_lost,
+    // Descriptors
+    input logic                        cmd_valid,
+    input logic [            7:0]      cmd_error,
+    input logic [            7:0]      cmd_command,
+    input logic [            7:0]      cmd_sequence_number,
+    input logic [LengthWidth-1:0]      cmd_length,
+    input logic [ MaxPayload-1:0][7:0] cmd_payload,
+    input logic [           15:0]      cmd_crc,
+    // Response port
+    input logic                        hdr_ready,
+    input logic                        byte_ready,
+    input logic                        rsp_idle
+);
+
+  cmd_if cmd_in ();
+  rsp_if response ();
+  dbg_if dbg ();
+  prog_mem_if core_fetch ();
+  prog_mem_if host_prog ();
+  mmio_cpu_if mmio_cpu ();
+  mmio_host_if mmio_host ();
+
+  assign cmd_in.valid           = cmd_valid;
+  assign cmd_in.error           = cmd_error;
+  assign cmd_in.command         = cmd_command;
+  assign cmd_in.sequence_number = cmd_sequence_number;
+  assign cmd_in.length          = cmd_length;
+  assign cmd_in.payload         = cmd_payload;
+  assign cmd_in.crc             = cmd_crc;
+  assign response.hdr_ready     = hdr_ready;
+  assign response.byte_ready    = byte_ready;
+  assign response.idle          = rsp_idle;
+  assign mmio_cpu.read_data     = mmio_cpu_read_data;
+  assign mmio_host.read_data    = mmio_host_read_data;
+  assign mmio_host.write_lost   = mmio_write_lost;
+
+  logic [  PcWidth-1:0] rom_addr;
+  logic                 rom_re;
+  logic                 rom_we;
+  logic [InsnWidth-1:0] rom_wdata;
+
+  cmd_exec #(
+      .RAM_BANKS(1)
+  ) u_cmd_exec (
+      .clk    (clk),
+      .rst    (rst),
+      .cmd_in (cmd_in),
+      .rsp_out(response),
+      .dbg    (dbg),
+      .prog   (host_prog),
+      .mmio   (mmio_host)
+  );
+
+  seq_core #(
+      .RAM_BANKS(1)
+  ) u_core (
+      .clk      (clk),
+      .rst      (rst),
+      .boot_halt(boot_halt),
+      .irq      (irq),
+      .fetch    (core_fetch),
+      .mmio     (mmio_cpu),
+      .dbg      (dbg)
+  );
+
+  prog_mem_port u_prog_mem_port (
+      .host_owns(dbg.halted),
+      .core_bus (core_fetch),
+      .host_bus (host_prog),
+      .rom_addr (rom_addr),
+      .rom_data (rom_data),
+      .rom_re   (rom_re),
+      .rom_we   (rom_we),
+      .rom_wdata(rom_wdata)
+  );
+
+  // The first clock is a reset clock; every clock after it is checked.
+  logic first_q = 1'b1;
+  logic reset_seen_q = 1'b0;
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+    if (rst) reset_seen_q <= 1'b1;
+  end
+  always_comb if (first_q) assume (rst);
+
+  logic checks_on;
+  assign checks_on = reset_seen_q && !rst;
+
+  // No descriptor in the first clocks after a block reset: the shortest
+  // frame is 6 characters of 160 ticks at BAUD_DIV >= 4, 3840 clocks, and the
+  // strap start comes within a few clocks. Eight clocks are assumed here.
+  localparam int unsigned QuietClocks = 8;
+  logic [3:0] since_reset_q;
+  always_ff @(posedge clk) begin
+    if (rst) since_reset_q <= '0;
+    else if (32'(since_reset_q) < QuietClocks) since_reset_q <= since_reset_q + 1'b1;
+  end
+  always_comb if (32'(since_reset_q) < QuietClocks) assume (!cmd_valid);
+
+  logic halted;
+  assign halted = u_core.u_run_ctrl.halted_q;
+
+  always_ff @(posedge clk) begin
+    if (checks_on) begin
+      a_rom_we_halted : assert (!rom_we || halted);
+      a_host_write_halted : assert (!host_prog.write_strobe || halted);
+      a_host_read_halted : assert (!host_prog.read_enable || halted);
+    end
+  end
+
+endmodule
