@@ -38,6 +38,85 @@ target). `make lint` and `make elab` are clean. Not built yet: the coverage,
 formal and mutation targets, and a signed-off layout; these and every other
 open point are in the known-issues list at the end of `doc/verification.rst`.
 
+## Companion IP
+
+Companion blocks are separate IPs beside the sequencer, each with its own
+directory, file list, flat-port top, checkers and chapter of the
+specification (`doc/companion.rst`, `doc/mmio_bridge.rst`, `doc/wdt.rst`,
+`doc/icap.rst`).
+They share the register port (`rtl/regport/`) and the `rtl/lib` wrappers; the
+sequencer's top does not change for them.
+
+| block | top | file lists | does |
+|---|---|---|---|
+| register port | `reg_port_if` (interface) | `rtl/regport/regport.f`, `rtl/regport/check.f` | 8-bit synchronous port: address (4 to 6 bits), write and read strobes, read data in the strobe's clock |
+| safe-state output driver | `overseer_safe_out` | `rtl/safe_out/safe_out.f`, `rtl/safe_out/check.f` | `OUTPUTS` (1..8, default 8) outputs with parameter safe values; settle-timed readback compare, staggered test pulses, safe state on readback or test-pulse fault, watchdog trip, lockstep error or safe request, left by a two-byte unlock with no cause active; `safe_req_n` also forces the safe values through one gate per output without a clock (chapter `doc/safe_out.rst`) |
+| MMIO bridge | `mmio_bridge` | `rtl/mmio_bridge/mmio_bridge.f`, `rtl/mmio_bridge/check.f` | a sequencer program reaches up to four register ports through MMIO registers 28..31; read data and status return through the field write port, a lost field write is retried |
+| windowed watchdog | `overseer_wdt` | `rtl/wdt/wdt.f`, `rtl/wdt/check.f` | counter and windows on its own `wdt_clk`; two-byte key; trips on early service, bad key, timeout; cause register, reset-request pulse, early warning, lock, freeze while halted |
+| debounced input capture | `overseer_icap` | `rtl/icap/icap.f`, `rtl/icap/check.f` | `CHANNELS` (1..8, default 4) synchronized inputs, debounced in ticks of one shared 16-bit prescaler; edge select, 16-bit timestamp captures with overrun flag (old capture kept), atomic 16-bit reads, PENDING and MASK, one `irq` output per channel for the sequencer's IRQ pins |
+
+What works, as run on this branch:
+
+- `make lint`: Verilator `-Wall` and slang `-Werror` on `overseer_wdt` and
+  `mmio_bridge` with and without their checkers (the bridge also at
+  `TARGETS=1`, `RETRY_LIMIT=0`), and the Verible format check, are clean.
+- `make elab`: Yosys reads both tops as synthesis does (the bridge at both
+  parameter sets): no latch, combinational loop, undriven or multiply driven
+  net, or inferred memory.
+- Formal: `sby -f wdt_core.sby`, run in `formal/wdt/`, proves on `wdt_core`
+  by k-induction, with every input free after reset, that the watchdog never
+  trips without a cause, trips at every cause, records exactly the causes of
+  the trip edge, and never changes them afterwards. The same properties are
+  concurrent assertions in the bound checker.
+- `overseer_safe_out` (`rtl/safe_out/`, `formal/safe_out/`): `make lint`
+  runs Verilator `-Wall` and slang `-Werror` on it at 8 outputs with and
+  without its checkers, at 3 outputs (safe value 101b) with them and at 1
+  output (safe value 1) without, clean; `make elab` reads it at the same
+  three parameter sets, clean. `sby -f overseer_safe_out.sby` in
+  `formal/safe_out/` proves on the top by k-induction (depth 6, every pin
+  free after an initial reset, safe value 0xA5) that in the safe state, and
+  while `safe_req_n` or the reset forces it, every output equals its safe
+  value, and that the safe state is left only by an unlock with no cause
+  active; its cover task reaches the unlock, a test pulse and each fault.
+  The same properties are concurrent assertions in the bound checkers. The
+  proof was run on six copies with a planted fault each and failed on each.
+- Formal: `sby -f bridge_seq.sby` in `formal/mmio_bridge/` proves (PDR) the
+  bridge's busy bound, strobe rules, retry rule and status byte;
+  `sby -f cdc_handshake.sby` in `formal/lib/` proves (PDR, two free clocks)
+  that the handshake crossing delivers every load exactly once and never
+  loads while the destination may sample. Each proof was also run on a copy
+  with a planted fault, and failed there.
+- `overseer_icap` (`rtl/icap/`, `formal/icap/`): `make lint` runs Verilator
+  `-Wall` and slang `-Werror` on it at `CHANNELS` = 4 and 1 with its checkers
+  and at 8 without, clean; `make elab` reads it at `CHANNELS` = 4, 1 and 8,
+  clean. `sby -f overseer_icap.sby` in `formal/icap/` proves on the top by
+  k-induction (depth 8, every pin free after an initial reset,
+  `CHANNELS` = 4) that no interrupt comes without a capture, captures and overruns
+  come only from events with the event's timestamp and level, and the
+  debounce rule holds; the same properties are concurrent assertions in the
+  bound checkers. The proof was run on four copies with a planted fault
+  each, and failed on each.
+
+Tests of the companion blocks, with models written from their chapters
+(`tests/model/reg_port.py`, `wdt_model.py`, `bridge_model.py`):
+- `wdt_directed` and `wdt_sweep` (`tests/wdt/`): the register port and the
+  COUNT read side effect, enable by register and strap, every trip cause,
+  the window edges mid-tick and at exact edges, the warning point, lock,
+  freeze, reset of either domain, nine clock ratios from 1:7 to 7:1 with a
+  random phase, and random configurations; every output edge is compared
+  with the model;
+- `mmio_bridge_t4` and `mmio_bridge_t3` (`tests/bridge/`): the bridge on the
+  sequencer's MMIO registers, compared with its model clock by clock: every
+  command and target, BAD_CMD, OVERRUN, lost field writes, reset in a
+  command, random sequences;
+- `system_wdt` (`tests/system/`): the sequencer, the bridge and the watchdog
+  running `tests/cases/wdt_service.asm`: a serviced loop does not trip, a
+  stalled program trips LATE and an early service trips EARLY, as the model
+  says.
+
+Not yet: coverage, mutation and layout runs of the companion blocks. Their
+known issues are listed at the end of each block's chapter.
+
 ## Build and test
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11.
@@ -53,9 +132,9 @@ one by one:
 
 | target | what it checks |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Werror` on the whole design with its checkers; Verible format check of every `.sv` file. Waivers, each with its reason, in `rtl/lint/verilator.vlt`. |
+| `make lint` | Verilator `-Wall` and slang `-Werror` on the sequencer and on each companion top, with and without checkers; Verible format check of every `.sv` file. Waivers, each with its reason, in `rtl/lint/verilator.vlt`, and one inline in `rtl/mmio_bridge/mmio_bridge.sv` (the MMIO pins it does not read). |
 | `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
-| `make elab` | Yosys reads the design as synthesis does (no checkers) at RAM_BANKS 2 and 16: no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
+| `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`); outside CI, see the known issues for its state. |
 
@@ -65,16 +144,20 @@ one by one:
 |---|---|
 | `rtl/pkg/` | `overseer_pkg`: every named constant |
 | `rtl/if/` | interfaces with modports between the units |
-| `rtl/lib/` | two-flop synchronizer, reset synchronizer, 1R1W flop RAM |
+| `rtl/lib/` | two-flop synchronizer, reset synchronizer, 1R1W flop RAM, four-phase handshake crossing (its checker in `rtl/lib/check/`) |
 | `rtl/uart/` | baud generator, UART receiver and transmitter |
 | `rtl/host/` | CRC-16, frame receiver, command executor, frame transmitter, program-memory port |
 | `rtl/mmio/` | MMIO registers |
 | `rtl/core/` | the sequencer core and its units |
 | `rtl/top/` | `overseer_seq_top`, flat ports |
+| `rtl/regport/` | companion register port: package, interface, protocol checker |
+| `rtl/mmio_bridge/` | `mmio_bridge` companion block |
+| `rtl/wdt/` | `overseer_wdt` companion block |
 | `rtl/*/check/` | checker modules with the assertions, attached with `bind` |
 | `rtl/overseer_seq.f`, `rtl/overseer_seq_check.f` | file lists used by every tool |
 | `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), test programs (`tests/cases/`) |
 | `doc/` | the specification |
+| `formal/wdt/`, `formal/mmio_bridge/`, `formal/lib/` | SymbiYosys proofs of the watchdog's trip causes, the bridge's command rules and the handshake crossing |
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
 | `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
