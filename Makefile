@@ -76,6 +76,11 @@ elab:
 	mkdir -p build
 	yosys -q -l build/elab.log -c scripts/elab.tcl
 
+# SymbiYosys proofs: every formal/**/*.sby, each task to PASS (k-induction or PDR).
+.PHONY: formal
+formal:
+	scripts/formal.sh
+
 # Layout with the stock OpenROAD flow (outside the per-landing CI).
 pnr:
 	mkdir -p build/pnr
