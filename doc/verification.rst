@@ -293,6 +293,169 @@ MMIO-1      each writer pair and all three on one register, every clock alignmen
 MMIO-2      read and write events for CPU and host, each register
 ==========  ==============================================================================
 
+Formal
+======
+
+``make formal`` (``scripts/formal.sh``) runs every task of every
+``formal/**/*.sby`` with SymbiYosys, four at a time (``FORMAL_JOBS``), each
+under a time limit (``FORMAL_TIMEOUT``, 600 s), and prints one line per task:
+status, file and task, mode, time. It fails on a file with no ``prove`` task,
+on a task in any other mode than ``prove`` or ``cover``, and on any status
+but PASS: FAIL, UNKNOWN (induction not closed), ERROR or TIMEOUT. A bounded
+check alone is never counted. The companion blocks' proofs (their chapters)
+run in the same target.
+
+The sequencer's properties are proved on small harnesses, one per unit or
+small group, in ``formal/<harness>/``: the harness instantiates the units
+with every input free (SymbiYosys treats the harness ports as arbitrary in
+every clock), forces a reset in the first clock and checks every later
+clock that is not a reset clock. Internal signals are read by hierarchical
+name. Each property is written there as an immediate assertion in a clocked
+block (Yosys takes no sequence operators), and as concurrent SVA in the
+unit's bound checker, which runs in every ``make test`` bench.
+
+.. list-table:: Sequencer proofs (status and times of one ``make formal`` run on this machine, 8 cores, a layout running)
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - harness (``formal/``), units
+     - engine, length
+     - assumptions
+     - status, time
+   * - ``core/core.sby``: ``seq_core`` at ``RAM_BANKS`` = 1 and 16, program
+       memory data, IRQ pins, strap and every ``dbg_if`` input free
+     - PDR (``abc pdr``), unbounded
+     - at most one of ``halt_req``, ``run_req``, ``step_req``, ``reset_req``
+       in a clock (``cmd_exec`` issues one request at a time; its checker
+       asserts it)
+     - PASS, 6.7 s (1 bank), 34.2 s (16 banks)
+   * - ``mmio_regs/mmio_regs.sby``: ``mmio_regs``, all three write ports free
+     - PDR, unbounded
+     - none
+     - PASS, 2.0 s
+   * - ``uart_rx/uart_rx.sby``: ``uart_rx``, line, baud tick and ready free
+     - PDR, unbounded
+     - none
+     - PASS, 5.6 s
+   * - ``frame_rx/frame_rx.sby``: ``frame_rx``, receiver beats, tick and
+       ready free
+     - PDR, unbounded
+     - none
+     - PASS, 16.5 s
+   * - ``cmd_exec/cmd_exec.sby``: ``cmd_exec`` with ``frame_tx``;
+       descriptors, the core side, the program memory, MMIO and the UART
+       transmitter's ready free
+     - k-induction (``smtbmc yices``), length 12
+     - ``halted`` = not ``running`` (one register in the core; run_ctrl's
+       checker asserts it)
+     - PASS, 2.7 s
+   * - ``host_core/host_core.sby``: ``cmd_exec``, ``seq_core`` (1 bank) and
+       ``prog_mem_port``; descriptors, response port, program memory data,
+       IRQ pins and strap free
+     - k-induction, length 16
+     - no descriptor in the first 8 clocks after a block reset (the shortest
+       frame takes 3,840 clocks at ``BaudDivMin``; without the assumption a
+       PROG_WRITE checked in the clock the strap starts the core would
+       strobe while it runs, a case no frame can reach)
+     - PASS, 4.5 s
+
+.. list-table:: Sequencer properties
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - property
+     - harness: assertions
+     - concurrent SVA (checker: assertion)
+   * - the phase ring is one-hot; it steps Q1..Q4 while running, holds while
+       halted, returns to Q1 on a core reset
+     - core: ``a_phase_one_hot``, ``a_phase_steps``, ``a_phase_holds``,
+       ``a_phase_restart``
+     - phase_gen_checker: ``a_one_hot``, ``a_q1_to_q2`` .. ``a_q4_to_q1``
+       (``advance`` is ``running``), ``a_hold``, ``a_restart``;
+       seq_core_checker: ``a_four_clocks``, ``a_no_advance_halted``
+   * - a halted core does not commit and writes neither RAM, MMIO nor the
+       stack (the stack and SP change while halted only by a debug write or
+       a core reset)
+     - core: ``a_halted_no_commit``, ``a_halted_no_core_ram_write``,
+       ``a_halted_no_mmio_write``, ``a_halted_stack_kept``
+     - seq_core_checker: ``a_halted_no_commit``; regfile_checker:
+       ``a_halted_ram_write_host``; pc_stack_checker:
+       ``a_stack_change_at_commit``, ``a_change_at_commit``
+   * - a halt request reaching a running core leads to halted within 4
+       clocks
+     - core: ``a_halt_latency``
+     - run_ctrl_checker: ``a_halt_latency``
+   * - the stack pointer stays within 0..8
+     - core: ``a_sp_range``
+     - pc_stack_checker and seq_core_checker: ``a_sp_range``
+   * - ``rom_we`` is high only while the core is halted, and every program
+       write and read of ``cmd_exec`` finds the core halted
+     - host_core: ``a_rom_we_halted``, ``a_host_write_halted``,
+       ``a_host_read_halted``
+     - prog_mem_port_checker: ``a_no_write_while_core_owns``;
+       cmd_exec_checker: ``a_prog_write_halted``, ``a_prog_read_held``
+   * - one response header per descriptor: none without a descriptor to
+       answer, at most the executed one and one busy NAK owed; none while
+       frame_tx sends a response; no byte on the line outside a response
+     - cmd_exec: ``a_header_has_descriptor``, ``a_owed_at_most_two``,
+       ``a_no_header_while_busy``, ``a_no_byte_outside_response``
+     - cmd_exec_checker: ``a_response_has_descriptor``,
+       ``a_owed_at_most_two``; frame_tx_checker:
+       ``a_one_response_at_a_time``, ``a_no_byte_outside_response``
+   * - a descriptor with an error status, taken for execution, causes no
+       debug write (register or RAM), run-control pulse, program write or
+       MMIO write before its header, and its NAK header is offered in the
+       third clock
+     - cmd_exec: ``a_error_no_effect``, ``a_error_answered``
+     - cmd_exec_checker: ``a_error_no_effect``, ``a_error_answered``
+   * - frame_rx gives ACK only when the frame's last two bytes equal the
+       CRC-16 of its CMD..PAYLOAD bytes, computed by the harness with the
+       byte-wise formula over the beats since the SOF, and the descriptor
+       carries those bytes
+     - frame_rx: ``a_ack_only_with_good_crc``, ``a_ack_carries_its_crc``
+     - frame_rx_checker: ``a_ack_frame_crc`` (and ``a_ack_crc_matches``)
+   * - MMIO: a CPU write to register 0..9 always lands; the host's
+       ``write_lost`` is high exactly when a CPU write hits the same register
+       in the same clock; the field's ``field_lost`` exactly one clock after
+       a field write met a CPU or host write on its register
+     - mmio_regs: ``a_cpu_wins``, ``a_host_lost_exact``,
+       ``a_field_lost_exact``
+     - mmio_regs_checker: ``a_cpu_write``, ``a_write_lost``,
+       ``a_field_lost``, ``a_field_lost_only_on_loss``
+   * - uart_rx: when the seven samples of a vote window are one level but for
+       a single run of 1 to 3 inverted samples, the bit is decided as that
+       level: no false start (unless the glitch-ahead restart takes the
+       start), the data bit shifted in, no framing error at the stop bit
+     - uart_rx: ``a_start_high_kept``, ``a_start_low_kept``,
+       ``a_data_high_kept``, ``a_data_low_kept``, ``a_stop_high_kept``,
+       ``a_stop_low_kept``
+     - uart_rx_checker: ``a_vote_start_high``, ``a_vote_start_low``,
+       ``a_vote_data_high``, ``a_vote_data_low``, ``a_vote_stop_high``,
+       ``a_vote_stop_low``
+
+Assertions named ``l_*`` in the frame_rx and cmd_exec harnesses are lemmas:
+relations between the harness's own counts and the units' state registers
+that make the induction close. They are proved like the others.
+
+What the proofs cover and what they do not:
+
+* The command properties hold for any descriptor sequence and any core,
+  memory and MMIO behaviour, not only for what frame_rx and the core produce;
+  ``host_core`` adds the real core for program-memory ownership.
+* "One header per descriptor" is proved as a safety property (never a
+  header too many). That every descriptor is answered is proved only for
+  error descriptors (third clock); for the others it depends on the core
+  halting and on grants, and is checked in simulation by cmd_exec_checker's
+  ``a_response_in_time``.
+* ``core`` runs at ``RAM_BANKS`` = 1 and 16, ``host_core`` at 1 and
+  ``cmd_exec`` at 2; the other sizes are not proved.
+* Each harness was checked by hand against planted faults on copies (vote
+  threshold 3 and 5, a lost flag without the register compare, an ACK on the
+  low CRC byte only, a run pulse on an error descriptor, ``hdr_ready`` in
+  frame_tx's drain state, a busy slot that never fills, no "core running"
+  check on PROG_WRITE; and in the harness, a halt latency limit of 3 clocks and
+  a glitch run of 4): each made its proof fail.
+
 Make targets
 ============
 
@@ -310,10 +473,12 @@ target         checks
                and 16: ``hierarchy -check``, ``proc``, ``flatten``, ``check -assert`` (no undriven,
                multiply driven net or combinational loop), no latch cell, no memory cell (the RAM
                stays in flops)
+``formal``     SymbiYosys: every task of every ``formal/**/*.sby`` to PASS by k-induction or PDR,
+               cover tasks included (`Formal`_)
 =============  ===================================================================================
 
 CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
-elab``, aiming at ten minutes.
+elab``, aiming at ten minutes, then ``make formal`` (about 45 s here).
 
 Known issues
 ============
@@ -332,8 +497,6 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
      - not built yet; ``cmd_exec`` has three branches that no top-level
        stimulus can reach (unknown command in its execute state, a STEP the
        core refuses, the state-case default), which will need exclusions
-   * - formal target (SymbiYosys proofs of the key control properties)
-     - not built yet
    * - mutation target (30 one-line RTL faults)
      - not built yet; single faults were only tried by hand on copies, for
        ``uart_rx``, ``cmd_exec`` and the core checkers

@@ -1,4 +1,9 @@
-# seq_core with free inputs: phase ring, halted core, halt latency, SP range.
+# seq_core with free inputs: phase ring, halted core, halt latency, SP range,
+# at the smallest and the largest data RAM (PDR).
+[tasks]
+banks1
+banks16
+
 [options]
 mode prove
 
@@ -6,7 +11,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top core_formal -f rtl/overseer_seq.f formal/core/core_formal.sv
+banks1: read_slang --top core_formal -G RAM_BANKS=1 -f rtl/overseer_seq.f formal/core/core_formal.sv
+banks16: read_slang --top core_formal -G RAM_BANKS=16 -f rtl/overseer_seq.f formal/core/core_formal.sv
 prep -top core_formal
 
 [files]

@@ -2,7 +2,9 @@
 // ring, a halted core's lack of effect, the halt latency and the stack pointer.
 module core_formal
   import overseer_pkg::*;
-(
+#(
+    parameter int unsigned RAM_BANKS = 1
+) (
     input logic                        clk,
     input logic                        rst,
     input logic                        boot_halt,
@@ -41,7 +43,7 @@ module core_formal
   assign dbg.ram_wdata   = ram_wdata;
 
   seq_core #(
-      .RAM_BANKS(1)
+      .RAM_BANKS(RAM_BANKS)
   ) u_core (
       .clk      (clk),
       .rst      (rst),
