@@ -170,84 +170,60 @@ module cmd_exec_formal
   // states of cmd_exec and frame_tx, where each request register of cmd_exec
   // can be high, and the path of an error descriptor through it.
   // ---------------------------------------------------------------------------
-  // cmd_exec's state_e in declaration order (enum constants are not reachable
-  // by hierarchical name here).
-  localparam logic [3:0] SIdle = 4'd0;
-  localparam logic [3:0] SCheck = 4'd1;
-  localparam logic [3:0] SExecute = 4'd2;
-  localparam logic [3:0] SStepPulse = 4'd4;
-  localparam logic [3:0] SRegWriteRam = 4'd8;
-  localparam logic [3:0] SProgWrite = 4'd9;
-  localparam logic [3:0] SMmioWrite = 4'd13;
-  localparam logic [3:0] SHeader = 4'd14;
-
-  localparam logic [3:0] SPayload = 4'd15;
-  // frame_tx's tx_state_e in declaration order
-  localparam logic [3:0] TxIdle = 4'd0;
-  localparam logic [3:0] TxSof = 4'd1;
-  localparam logic [3:0] TxStatus = 4'd2;
-  localparam logic [3:0] TxSequence = 4'd3;
-  localparam logic [3:0] TxLength = 4'd4;
-  localparam logic [3:0] TxPayload = 4'd5;
-  localparam logic [3:0] TxCrcHi = 4'd6;
-  localparam logic [3:0] TxCrcLo = 4'd7;
-  localparam logic [3:0] TxDrain = 4'd8;
-
-  logic [3:0] exec_state;
-  logic [3:0] tx_state;
+  // States by name, from the probes bound into the units
+  // (cmd_exec_state_probe.sv).
   logic [7:0] tx_unloaded;  // bytes frame_tx has still to load, by its state
-  assign exec_state = u_cmd_exec.state_q;
-  assign tx_state   = u_frame_tx.state;
+  logic       tx_header_to_length;  // SOF..LENGTH: the payload not yet begun
+
+  assign tx_header_to_length = u_frame_tx.u_state_probe.sof || u_frame_tx.u_state_probe.status ||
+      u_frame_tx.u_state_probe.sequence_number || u_frame_tx.u_state_probe.length;
 
   always_comb begin
-    unique case (tx_state)
-      TxIdle:     tx_unloaded = 8'd0;
-      TxSof:      tx_unloaded = 8'd6 + 8'(u_frame_tx.length_q);
-      TxStatus:   tx_unloaded = 8'd5 + 8'(u_frame_tx.length_q);
-      TxSequence: tx_unloaded = 8'd4 + 8'(u_frame_tx.length_q);
-      TxLength:   tx_unloaded = 8'd3 + 8'(u_frame_tx.length_q);
-      TxPayload:  tx_unloaded = 8'd2 + 8'(u_frame_tx.remaining);
-      TxCrcHi:    tx_unloaded = 8'd2;
-      TxCrcLo:    tx_unloaded = 8'd1;
-      default:    tx_unloaded = 8'd0;
-    endcase
+    tx_unloaded = 8'd0;
+    if (u_frame_tx.u_state_probe.sof) tx_unloaded = 8'd6 + 8'(u_frame_tx.length_q);
+    if (u_frame_tx.u_state_probe.status) tx_unloaded = 8'd5 + 8'(u_frame_tx.length_q);
+    if (u_frame_tx.u_state_probe.sequence_number) tx_unloaded = 8'd4 + 8'(u_frame_tx.length_q);
+    if (u_frame_tx.u_state_probe.length) tx_unloaded = 8'd3 + 8'(u_frame_tx.length_q);
+    if (u_frame_tx.u_state_probe.payload) tx_unloaded = 8'd2 + 8'(u_frame_tx.remaining);
+    if (u_frame_tx.u_state_probe.crc_hi) tx_unloaded = 8'd2;
+    if (u_frame_tx.u_state_probe.crc_lo) tx_unloaded = 8'd1;
   end
 
   always_ff @(posedge clk) begin
     if (checks_on) begin
       l_owed_count :
-      assert (owed_q == (2'((exec_state != SIdle) && (exec_state != SPayload)) +
+      assert (owed_q == (2'(!u_cmd_exec.u_state_probe.idle && !u_cmd_exec.u_state_probe.payload) +
           2'(u_cmd_exec.busy_pending_q)));
       l_tx_bytes : assert (tx_bytes_left_q == (tx_unloaded + 8'(u_frame_tx.out_valid)));
-      l_tx_payload_left : assert (!(tx_state == TxPayload) || (u_frame_tx.remaining != '0));
+      l_tx_payload_left :
+      assert (!u_frame_tx.u_state_probe.payload || (u_frame_tx.remaining != '0));
       l_tx_remaining_whole :
-      assert (!((tx_state >= TxSof) && (tx_state <= TxLength)) ||
-          (u_frame_tx.remaining == u_frame_tx.length_q));
+      assert (!tx_header_to_length || (u_frame_tx.remaining == u_frame_tx.length_q));
       l_payload_together :
-      assert (!(exec_state == SPayload) || ((tx_state >= TxSof) &&
-          (tx_state <= TxPayload) && (u_cmd_exec.bytes_left_q == u_frame_tx.remaining) && (u_cmd_exec.bytes_left_q != 0)));
-      l_header_state : assert (u_cmd_exec.hdr_valid_q == (exec_state == SHeader));
-      l_byte_state : assert (u_cmd_exec.byte_valid_q == (exec_state == SPayload));
-      l_tx_drain_full : assert (!(tx_state == TxDrain) || u_frame_tx.out_valid);
-      l_tx_idle_empty : assert (!(tx_state == TxIdle) || !u_frame_tx.out_valid);
+      assert (!u_cmd_exec.u_state_probe.payload ||
+          ((tx_header_to_length || u_frame_tx.u_state_probe.payload) &&
+           (u_cmd_exec.bytes_left_q == u_frame_tx.remaining) && (u_cmd_exec.bytes_left_q != '0)));
+      l_header_state : assert (u_cmd_exec.hdr_valid_q == u_cmd_exec.u_state_probe.header);
+      l_byte_state : assert (u_cmd_exec.byte_valid_q == u_cmd_exec.u_state_probe.payload);
+      l_tx_drain_full : assert (!u_frame_tx.u_state_probe.drain || u_frame_tx.out_valid);
+      l_tx_idle_empty : assert (!u_frame_tx.u_state_probe.idle || !u_frame_tx.out_valid);
       l_settle_busy : assert (!u_cmd_exec.tx_settle_q || tx_busy);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (checks_on) begin
-      l_halt_pulse_state : assert (!u_cmd_exec.halt_pulse_q || (exec_state == SCheck));
-      l_run_state : assert (!u_cmd_exec.run_req_q || (exec_state == SHeader));
-      l_reset_state : assert (!u_cmd_exec.reset_req_q || (exec_state == SHeader));
-      l_reg_write_state : assert (!u_cmd_exec.reg_write_q || (exec_state == SHeader));
-      l_step_state : assert (!u_cmd_exec.step_req_q || (exec_state == SStepPulse));
-      l_ram_write_state : assert (!u_cmd_exec.ram_write_q || (exec_state == SRegWriteRam));
-      l_prog_write_state : assert (!u_cmd_exec.prog_write_strobe_q || (exec_state == SProgWrite));
-      l_mmio_write_state : assert (!u_cmd_exec.mmio_write_strobe_q || (exec_state == SMmioWrite));
+      l_halt_pulse_state : assert (!u_cmd_exec.halt_pulse_q || u_cmd_exec.u_state_probe.check);
+      l_run_state : assert (!u_cmd_exec.run_req_q || u_cmd_exec.u_state_probe.header);
+      l_reset_state : assert (!u_cmd_exec.reset_req_q || u_cmd_exec.u_state_probe.header);
+      l_reg_write_state : assert (!u_cmd_exec.reg_write_q || u_cmd_exec.u_state_probe.header);
+      l_step_state : assert (!u_cmd_exec.step_req_q || u_cmd_exec.u_state_probe.step_pulse);
+      l_ram_write_state :
+      assert (!u_cmd_exec.ram_write_q || u_cmd_exec.u_state_probe.reg_write_ram);
+      l_prog_write_state :
+      assert (!u_cmd_exec.prog_write_strobe_q || u_cmd_exec.u_state_probe.prog_write);
+      l_mmio_write_state :
+      assert (!u_cmd_exec.mmio_write_strobe_q || u_cmd_exec.u_state_probe.mmio_write);
       l_error_path :
       assert (!error_owed_q || ((u_cmd_exec.req_error_q != StatusAck) &&
-          (exec_state == ((error_age_q == 2'd0) ? SCheck :
-                          (error_age_q == 2'd1) ? SExecute : SHeader))));
+          ((error_age_q == 2'd0) ? u_cmd_exec.u_state_probe.check :
+           (error_age_q == 2'd1) ? u_cmd_exec.u_state_probe.execute :
+                                   u_cmd_exec.u_state_probe.header)));
       l_error_header_quiet :
       assert (!(error_owed_q && (error_age_q != 2'd0)) ||
           !(u_cmd_exec.run_req_q || u_cmd_exec.reset_req_q || u_cmd_exec.reg_write_q));

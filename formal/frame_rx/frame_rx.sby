@@ -6,9 +6,10 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top frame_rx_formal -f rtl/overseer_seq.f formal/frame_rx/frame_rx_formal.sv
+read_slang --top frame_rx_formal -f rtl/overseer_seq.f formal/frame_rx/frame_rx_state_probe.sv formal/frame_rx/frame_rx_formal.sv
 prep -top frame_rx_formal
 
 [files]
 rtl ../../rtl
 formal/frame_rx/frame_rx_formal.sv frame_rx_formal.sv
+formal/frame_rx/frame_rx_state_probe.sv frame_rx_state_probe.sv

@@ -59,12 +59,6 @@ module frame_rx_formal
     return {crc[7:0], 8'h00} ^ {mixed[3:0], 12'h000} ^ {3'b000, mixed, 5'b00000} ^ {8'h00, mixed};
   endfunction
 
-  // frame_rx's rx_state_e in declaration order (enum constants are not
-  // reachable by hierarchical name here).
-  localparam logic [2:0] RxHunt = 3'd0;
-  localparam logic [2:0] RxCrcHi = 3'd5;
-  localparam logic [2:0] RxCrcLo = 3'd6;
-
   // ---------------------------------------------------------------------------
   // The harness's view of the frame: the CRC over every clean byte since the
   // SOF that frame_rx took while hunting, and the last two bytes.
@@ -78,7 +72,7 @@ module frame_rx_formal
   logic [ 7:0] byte_before_last_q;
 
   assign clean_beat = rx_valid && !rx_framing_error && !rx_line_break;
-  assign hunting = (u_frame_rx.state == RxHunt);
+  assign hunting = u_frame_rx.u_state_probe.hunt;
 
   always_ff @(posedge clk) begin
     if (clean_beat && hunting && (rx_data == SofRequest)) begin
@@ -101,15 +95,13 @@ module frame_rx_formal
 
   // Lemmas that make the proof inductive: the harness's CRC and frame_rx's
   // CRC unit agree, byte for byte, through the frame.
-  logic [2:0] state;
-  assign state = u_frame_rx.state;
 
   always_ff @(posedge clk) begin
     if (checks_on) begin
       l_crc_in_frame :
-      assert (!((state != RxHunt) && (state <= RxCrcHi)) || (crc_all_q == u_frame_rx.crc_value));
+      assert (!u_frame_rx.u_state_probe.in_frame_crc_open || (crc_all_q == u_frame_rx.crc_value));
       l_crc_at_crc_lo :
-      assert (!(state == RxCrcLo) ||
+      assert (!u_frame_rx.u_state_probe.crc_lo ||
           ((crc_but_one_q == u_frame_rx.crc_value) && (last_byte_q == u_frame_rx.crc_hi_q)));
       l_crc_at_valid :
       assert (!(cmd_out.valid && (cmd_out.error == StatusAck)) ||

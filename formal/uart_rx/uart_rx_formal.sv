@@ -27,14 +27,6 @@ module uart_rx_formal
       .rx_out (rx_out)
   );
 
-  // uart_rx's rx_state_e in declaration order (enum constants are not
-  // reachable by hierarchical name here).
-  localparam logic [2:0] RxIdle = 3'd0;
-  localparam logic [2:0] RxStart = 3'd1;
-  localparam logic [2:0] RxData = 3'd2;
-  localparam logic [2:0] RxStop = 3'd3;
-  localparam logic [2:0] RxRearm = 3'd4;
-
   // The first clock is a reset clock; every clock after it is checked.
   logic first_q = 1'b1;
   logic reset_seen_q = 1'b0;
@@ -60,8 +52,8 @@ module uart_rx_formal
 
   assign sample = u_uart_rx.line_sync;
   assign sample_idx = u_uart_rx.sample_idx_q;
-  assign in_bit = (u_uart_rx.state_q == RxStart) ||
-      (u_uart_rx.state_q == RxData) || (u_uart_rx.state_q == RxStop);
+  assign in_bit = u_uart_rx.u_state_probe.start ||
+      u_uart_rx.u_state_probe.data || u_uart_rx.u_state_probe.stop;
   assign window_tick = tick && in_bit &&
       (32'(sample_idx) >= VoteFirstSample) && (32'(sample_idx) <= VoteLastSample);
   assign decide_tick = window_tick && (32'(sample_idx) == VoteLastSample);
@@ -100,9 +92,9 @@ module uart_rx_formal
     prev_decide_q     <= decide_tick;
     prev_clean_high_q <= one_short_run(~window_samples);
     prev_clean_low_q  <= one_short_run(window_samples);
-    prev_start_q      <= (u_uart_rx.state_q == RxStart);
-    prev_data_q       <= (u_uart_rx.state_q == RxData);
-    prev_stop_q       <= (u_uart_rx.state_q == RxStop);
+    prev_start_q      <= u_uart_rx.u_state_probe.start;
+    prev_data_q       <= u_uart_rx.u_state_probe.data;
+    prev_stop_q       <= u_uart_rx.u_state_probe.stop;
     prev_restart_q    <= u_uart_rx.start_restart;
   end
 
@@ -116,15 +108,15 @@ module uart_rx_formal
   always_ff @(posedge clk) begin
     if (decided_high) begin
       a_start_high_kept :
-      assert (!(prev_start_q && !prev_restart_q) || (u_uart_rx.state_q == RxIdle));
+      assert (!(prev_start_q && !prev_restart_q) || u_uart_rx.u_state_probe.idle);
       a_data_high_kept : assert (!prev_data_q || u_uart_rx.shift_q[7]);
-      a_stop_high_kept : assert (!prev_stop_q || (u_uart_rx.state_q == RxIdle));
+      a_stop_high_kept : assert (!prev_stop_q || u_uart_rx.u_state_probe.idle);
     end
     if (decided_low) begin
       a_start_low_kept :
-      assert (!(prev_start_q && !prev_restart_q) || (u_uart_rx.state_q == RxStart));
+      assert (!(prev_start_q && !prev_restart_q) || u_uart_rx.u_state_probe.start);
       a_data_low_kept : assert (!prev_data_q || !u_uart_rx.shift_q[7]);
-      a_stop_low_kept : assert (!prev_stop_q || (u_uart_rx.state_q == RxRearm));
+      a_stop_low_kept : assert (!prev_stop_q || u_uart_rx.u_state_probe.rearm);
     end
   end
 
