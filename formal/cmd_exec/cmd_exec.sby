@@ -7,10 +7,11 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang --top cmd_exec_formal -f rtl/overseer_seq.f formal/cmd_exec/cmd_exec_state_probe.sv formal/cmd_exec/cmd_exec_formal.sv
+read_slang --top cmd_exec_formal -f rtl/overseer_seq.f formal/common/formal_reset.sv formal/cmd_exec/cmd_exec_state_probe.sv formal/cmd_exec/cmd_exec_formal.sv
 prep -top cmd_exec_formal
 
 [files]
 rtl ../../rtl
 formal/cmd_exec/cmd_exec_formal.sv cmd_exec_formal.sv
 formal/cmd_exec/cmd_exec_state_probe.sv cmd_exec_state_probe.sv
+formal/common/formal_reset.sv ../common/formal_reset.sv

@@ -84,16 +84,15 @@ module cmd_exec_formal
   // them from one register); every other core and memory input is free.
 
   // The first clock is a reset clock; every clock after it is checked.
-  logic first_q = 1'b1;
-  logic reset_seen_q = 1'b0;
-  always_ff @(posedge clk) begin
-    first_q <= 1'b0;
-    if (rst) reset_seen_q <= 1'b1;
-  end
-  always_comb if (first_q) assume (rst);
-
+  logic first;
   logic checks_on;
-  assign checks_on = reset_seen_q && !rst;
+
+  formal_reset u_formal_reset (
+      .clk      (clk),
+      .rst      (rst),
+      .first    (first),
+      .checks_on(checks_on)
+  );
 
   // ---------------------------------------------------------------------------
   // Bookkeeping from the interface signals only

@@ -61,16 +61,15 @@ module core_formal
   always_comb assume ((requests & (requests - 1'b1)) == '0);
 
   // The first clock is a reset clock; every clock after it is checked.
-  logic first_q = 1'b1;
-  logic reset_seen_q = 1'b0;
-  always_ff @(posedge clk) begin
-    first_q <= 1'b0;
-    if (rst) reset_seen_q <= 1'b1;
-  end
-  always_comb if (first_q) assume (rst);
-
+  logic first;
   logic checks_on;
-  assign checks_on = reset_seen_q && !rst;
+
+  formal_reset u_formal_reset (
+      .clk      (clk),
+      .rst      (rst),
+      .first    (first),
+      .checks_on(checks_on)
+  );
 
   // Names of the core's run state and phase.
   logic [3:0] phase;

@@ -7,9 +7,10 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang --top host_core_formal -f rtl/overseer_seq.f formal/host_core/host_core_formal.sv
+read_slang --top host_core_formal -f rtl/overseer_seq.f formal/common/formal_reset.sv formal/host_core/host_core_formal.sv
 prep -top host_core_formal
 
 [files]
 rtl ../../rtl
 formal/host_core/host_core_formal.sv host_core_formal.sv
+formal/common/formal_reset.sv ../common/formal_reset.sv

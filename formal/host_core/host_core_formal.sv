@@ -90,16 +90,15 @@ module host_core_formal
   );
 
   // The first clock is a reset clock; every clock after it is checked.
-  logic first_q = 1'b1;
-  logic reset_seen_q = 1'b0;
-  always_ff @(posedge clk) begin
-    first_q <= 1'b0;
-    if (rst) reset_seen_q <= 1'b1;
-  end
-  always_comb if (first_q) assume (rst);
-
+  logic first;
   logic checks_on;
-  assign checks_on = reset_seen_q && !rst;
+
+  formal_reset u_formal_reset (
+      .clk      (clk),
+      .rst      (rst),
+      .first    (first),
+      .checks_on(checks_on)
+  );
 
   // No descriptor in the first clocks after a block reset: the shortest
   // frame is 6 characters of 160 ticks at BAUD_DIV >= 4, 3840 clocks, and the

@@ -6,9 +6,10 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top mmio_regs_formal -f rtl/overseer_seq.f formal/mmio_regs/mmio_regs_formal.sv
+read_slang --top mmio_regs_formal -f rtl/overseer_seq.f formal/common/formal_reset.sv formal/mmio_regs/mmio_regs_formal.sv
 prep -top mmio_regs_formal
 
 [files]
 rtl ../../rtl
 formal/mmio_regs/mmio_regs_formal.sv mmio_regs_formal.sv
+formal/common/formal_reset.sv ../common/formal_reset.sv
