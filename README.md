@@ -34,8 +34,10 @@ its bound checker, and run by `make test` at unit and top level:
 
 The measured targets are printed by `make test` on lines marked `FIGURE`
 (clocks per instruction, halt latency, command latency, baud tolerance, glitch
-target). `make lint` and `make elab` are clean. Not built yet: the coverage,
-formal and mutation targets, and a signed-off layout; these and every other
+target). `make lint` and `make elab` are clean. `make formal` proves the
+sequencer's key control properties (the "Formal" section of
+`doc/verification.rst`) and the companion blocks' proofs. Not built yet: the
+coverage and mutation targets, and a signed-off layout; these and every other
 open point are in the known-issues list at the end of `doc/verification.rst`.
 
 ## Companion IP
@@ -146,7 +148,7 @@ known issues are listed at the end of each block's chapter.
 
 ## Build and test
 
-Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11.
+Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with yices and ABC (for `make formal`), Python 3.11.
 The test command:
 
     make lint test elab
@@ -162,6 +164,7 @@ one by one:
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the sequencer and on each companion top, with and without checkers; Verible format check of every `.sv` file. Waivers, each with its reason, in `rtl/lint/verilator.vlt`, and one inline in `rtl/mmio_bridge/mmio_bridge.sv` (the MMIO pins it does not read). |
 | `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
 | `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
+| `make formal` | every task of every `formal/**/*.sby` with SymbiYosys (k-induction or PDR), four at a time, one line each with its status and time; fails on any status but PASS and on a file without a prove task. Run by `.ci/run` after the command above. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`); outside CI, see the known issues for its state. |
 
@@ -185,6 +188,8 @@ one by one:
 | `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), test programs (`tests/cases/`) |
 | `doc/` | the specification |
 | `formal/wdt/`, `formal/mmio_bridge/`, `formal/lib/` | SymbiYosys proofs of the watchdog's trip causes, the bridge's command rules and the handshake crossing |
+| `formal/core/`, `formal/host_core/`, `formal/cmd_exec/`, `formal/frame_rx/`, `formal/uart_rx/`, `formal/mmio_regs/`, `formal/common/` | proof harnesses of the sequencer's units and small groups of them |
+| `scripts/formal.sh` | runs the proofs for `make formal` |
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
 | `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
