@@ -497,6 +497,12 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
      - not built yet; ``cmd_exec`` has three branches that no top-level
        stimulus can reach (unknown command in its execute state, a STEP the
        core refuses, the state-case default), which will need exclusions
+   * - formal: the breakpoint property (an instruction at an enabled
+       breakpoint never executes after a start unless it is the start PC) and
+       the parity property (a byte written by any writer reads back with good
+       parity) are not in ``make formal``
+     - the breakpoint, parity and RAM-initialization hardware is not in this
+       tree yet
    * - mutation target (30 one-line RTL faults)
      - not built yet; single faults were only tried by hand on copies, for
        ``uart_rx``, ``cmd_exec`` and the core checkers
