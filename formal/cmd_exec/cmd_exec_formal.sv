@@ -22,7 +22,9 @@ module cmd_exec_formal
     input logic [       PcWidth-1:0]      fault_pc,
     input logic [       PcWidth-1:0]      pc,
     input logic                           in_interrupt,
-    input logic [     DataWidth-1:0]      reg_rdata,
+    input logic [HaltCauseWidth-1:0]      halt_cause,
+    input logic [   DbgRegCount-1:0][7:0] reg_view,
+    input logic                           ram_parity_error,
     input logic [     DataWidth-1:0]      ram_rdata,
     input logic                           ram_grant,
     input logic [     InsnWidth-1:0]      prog_read_data,
@@ -53,8 +55,10 @@ module cmd_exec_formal
   assign dbg.fault_pc           = fault_pc;
   assign dbg.pc                 = pc;
   assign dbg.in_interrupt       = in_interrupt;
-  assign dbg.reg_rdata          = reg_rdata;
+  assign dbg.halt_cause         = halt_cause;
+  assign dbg.reg_view           = reg_view;
   assign dbg.ram_rdata          = ram_rdata;
+  assign dbg.ram_parity_error   = ram_parity_error;
   assign dbg.ram_grant          = ram_grant;
   assign prog.read_data         = prog_read_data;
   assign mmio.read_data         = mmio_read_data;

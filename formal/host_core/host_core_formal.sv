@@ -54,8 +54,10 @@ module host_core_formal
   logic                 rom_we;
   logic [InsnWidth-1:0] rom_wdata;
 
+  localparam int unsigned RamBanks = 1;
+
   cmd_exec #(
-      .RAM_BANKS(1)
+      .RAM_BANKS(RamBanks)
   ) u_cmd_exec (
       .clk    (clk),
       .rst    (rst),
@@ -67,7 +69,7 @@ module host_core_formal
   );
 
   seq_core #(
-      .RAM_BANKS(1)
+      .RAM_BANKS(RamBanks)
   ) u_core (
       .clk      (clk),
       .rst      (rst),
@@ -100,16 +102,17 @@ module host_core_formal
       .checks_on(checks_on)
   );
 
-  // No descriptor in the first clocks after a block reset: the shortest
-  // frame is 6 characters of 160 ticks at BAUD_DIV >= 4, 3840 clocks, and the
-  // strap start comes within a few clocks. Eight clocks are assumed here.
-  localparam int unsigned QuietClocks = 8;
-  logic [3:0] since_reset_q;
+  // No descriptor during the first FrameClocksMin clocks after a block
+  // reset: the shortest request frame is 6 characters of 10 bits of 16 ticks,
+  // at BAUD_DIV >= BaudDivMin (the specification's bound, longer than the
+  // RAM initialization of at most 2,048 clocks).
+  localparam int unsigned FrameClocksMin = 6 * 10 * OversampleRate * BaudDivMin;
+  logic [11:0] since_reset_q;
   always_ff @(posedge clk) begin
     if (rst) since_reset_q <= '0;
-    else if (32'(since_reset_q) < QuietClocks) since_reset_q <= since_reset_q + 1'b1;
+    else if (32'(since_reset_q) < FrameClocksMin) since_reset_q <= since_reset_q + 1'b1;
   end
-  always_comb if (32'(since_reset_q) < QuietClocks) assume (!cmd_valid);
+  always_comb if (32'(since_reset_q) < FrameClocksMin) assume (!cmd_valid);
 
   logic halted;
   assign halted = u_core.u_run_ctrl.halted_q;
@@ -119,6 +122,19 @@ module host_core_formal
       a_rom_we_halted : assert (!rom_we || halted);
       a_host_write_halted : assert (!host_prog.write_strobe || halted);
       a_host_read_halted : assert (!host_prog.read_enable || halted);
+      // Lemmas: the initialization writes one word a clock from the first
+      // clock after the reset, and the strap waits for its end.
+      l_init_length :
+      assert (u_core.ctrl_bus.ram_init_busy == (32'(since_reset_q) < RamBanks * RamBankRows));
+      l_init_address :
+      assert (!u_core.ctrl_bus.ram_init_busy ||
+          (32'(u_core.u_ram_init.addr_q) == 32'(since_reset_q)));
+      l_host_quiet_after_reset :
+      assert (!(32'(since_reset_q) < FrameClocksMin) || (u_cmd_exec.u_state_probe.idle &&
+          !u_cmd_exec.prog_read_enable_q && !u_cmd_exec.prog_write_strobe_q &&
+          !u_cmd_exec.run_req_q && !u_cmd_exec.step_req_q));
+      l_boot_waits_for_init :
+      assert (!u_core.u_run_ctrl.boot_wait_q || u_core.ctrl_bus.ram_init_busy);
     end
   end
 

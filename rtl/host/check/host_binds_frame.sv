@@ -31,6 +31,8 @@ bind frame_rx frame_rx_checker u_frame_rx_checker (
     .in_frame           (in_frame),
     .payload_index      (payload_index),
     .last_index         (last_index),
+    .cmd_payload        (cmd_out.payload),
+    .payload_hold       (cmd_out.payload_hold),
     .rx_data            (rx_in.data),
     .state_hunt         (state == RX_HUNT)
 );
