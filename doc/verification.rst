@@ -430,36 +430,43 @@ unit's bound checker, which runs in every ``make test`` bench.
      - at most one of ``halt_req``, ``run_req``, ``step_req``, ``reset_req``
        in a clock (``cmd_exec`` issues one request at a time; its checker
        asserts it)
-     - PASS, 6.7 s (1 bank), 34.2 s (16 banks)
+     - PASS, 10.1 s (1 bank), 57.9 s (16 banks)
+   * - ``core_debug/core_debug.sby``: ``seq_core`` at ``RAM_BANKS`` = 1 and
+       2, inputs as for ``core``, and a free watched RAM address, fixed
+       through the trace
+     - k-induction, length 8
+     - as for ``core``
+     - PASS, 9.2 s (1 bank), 31.5 s (2 banks)
    * - ``mmio_regs/mmio_regs.sby``: ``mmio_regs``, all three write ports free
      - PDR, unbounded
      - none
-     - PASS, 2.0 s
+     - PASS, 2.9 s
    * - ``uart_rx/uart_rx.sby``: ``uart_rx``, line, baud tick and ready free
      - PDR, unbounded
      - none
-     - PASS, 5.6 s
+     - PASS, 7.0 s
    * - ``frame_rx/frame_rx.sby``: ``frame_rx``, receiver beats, tick and
        ready free
      - PDR, unbounded
      - none
-     - PASS, 16.5 s
+     - PASS, 14.6 s
    * - ``cmd_exec/cmd_exec.sby``: ``cmd_exec`` with ``frame_tx``;
        descriptors, the core side, the program memory, MMIO and the UART
        transmitter's ready free
      - k-induction (``smtbmc yices``), length 12
      - ``halted`` = not ``running`` (one register in the core; run_ctrl's
        checker asserts it)
-     - PASS, 2.7 s
+     - PASS, 2.9 s
    * - ``host_core/host_core.sby``: ``cmd_exec``, ``seq_core`` (1 bank) and
        ``prog_mem_port``; descriptors, response port, program memory data,
        IRQ pins and strap free
      - k-induction, length 16
-     - no descriptor in the first 8 clocks after a block reset (the shortest
-       frame takes 3,840 clocks at ``BaudDivMin``; without the assumption a
-       PROG_WRITE checked in the clock the strap starts the core would
-       strobe while it runs, a case no frame can reach)
-     - PASS, 4.5 s
+     - no descriptor in the first 3,840 clocks after a block reset: the
+       shortest request frame, 6 characters at ``BaudDivMin``
+       (`Initialization after reset`_). Without it a PROG_WRITE checked in
+       the clock the strap starts the core would strobe while it runs, a case
+       no frame can reach
+     - PASS, 6.7 s
 
 .. list-table:: Sequencer properties
    :header-rows: 1
@@ -510,6 +517,18 @@ unit's bound checker, which runs in every ``make test`` bench.
        third clock
      - cmd_exec: ``a_error_no_effect``, ``a_error_answered``
      - cmd_exec_checker: ``a_error_no_effect``, ``a_error_answered``
+   * - an instruction at an enabled breakpoint never reaches its boundary
+       after a start (RUN, STEP or the strap) unless it is the first
+       instruction of that start, at the start PC (the PC of the first
+       running clock, so that a debug PC write in the start clock counts)
+     - core_debug: ``a_breakpoint_not_executed``
+     - breakpoint_checker: ``a_breakpoint_not_executed``
+   * - every RAM writer (initialization, core, host) stores good parity
+       unless the one-shot inversion is armed; a word written without the arm
+       reads back as written, with good parity, until it is written again
+     - core_debug: ``a_write_good_parity``, ``a_read_back_as_written``,
+       ``a_read_back_good_parity``
+     - ram_parity_checker: ``a_write_parity``, ``a_read_as_written``
    * - frame_rx gives ACK only when the frame's last two bytes equal the
        CRC-16 of its CMD..PAYLOAD bytes, computed by the harness with the
        byte-wise formula over the beats since the SOF, and the descriptor
@@ -535,9 +554,14 @@ unit's bound checker, which runs in every ``make test`` bench.
        ``a_vote_data_high``, ``a_vote_data_low``, ``a_vote_stop_high``,
        ``a_vote_stop_low``
 
-Assertions named ``l_*`` in the frame_rx and cmd_exec harnesses are lemmas:
-relations between the harness's own counts and the units' state registers
-that make the induction close. They are proved like the others.
+Assertions named ``l_*`` in the harnesses are lemmas: relations between the
+harness's own counts and the units' registers that make the induction close
+(the CRC unit against the harness's CRC, frame_tx's byte count, where each
+request register of cmd_exec can be high, the RAM initialization's length,
+a slot after the first of a start being off every breakpoint, the stored
+watched word). They are proved like the others. The harnesses name the
+units' states through probe modules bound into the units
+(``*_state_probe.sv``), not through their encodings.
 
 What the proofs cover and what they do not:
 
@@ -549,14 +573,21 @@ What the proofs cover and what they do not:
   error descriptors (third clock); for the others it depends on the core
   halting and on grants, and is checked in simulation by cmd_exec_checker's
   ``a_response_in_time``.
-* ``core`` runs at ``RAM_BANKS`` = 1 and 16, ``host_core`` at 1 and
-  ``cmd_exec`` at 2; the other sizes are not proved.
+* ``core`` runs at ``RAM_BANKS`` = 1 and 16, ``core_debug`` at 1 and 2
+  (at 16 it took 5 min 43 s, too long for the target), ``host_core`` at 1
+  and ``cmd_exec`` at 2; the other sizes are not proved.
+* The parity proof follows one freely chosen word at a time, which covers
+  every word. It proves the stored and read-back word; that a core read of a
+  bad word faults and a host read is refused is checked in simulation
+  (ram_parity_checker), not proved.
 * Each harness was checked by hand against planted faults on copies (vote
   threshold 3 and 5, a lost flag without the register compare, an ACK on the
   low CRC byte only, a run pulse on an error descriptor, ``hdr_ready`` in
   frame_tx's drain state, a busy slot that never fills, no "core running"
-  check on PROG_WRITE; and in the harness, a halt latency limit of 3 clocks and
-  a glitch run of 4): each made its proof fail.
+  check on PROG_WRITE, no halt on a breakpoint hit, an inversion arm applied
+  to the initialization; and in the harness, a halt latency limit of 3 clocks
+  and a glitch run of 4): each made its proof fail (FAIL, or UNKNOWN where
+  the first failing clock lies beyond the induction length).
 
 Make targets
 ============
@@ -580,7 +611,7 @@ target         checks
 =============  ===================================================================================
 
 CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
-elab``, aiming at ten minutes, then ``make formal`` (about 45 s here).
+elab``, aiming at ten minutes, then ``make formal`` (about 1 min 10 s here).
 
 Known issues
 ============
@@ -600,12 +631,6 @@ bench (the first of the review rows at the end of the list).
      - not built yet; ``cmd_exec`` has three branches that no top-level
        stimulus can reach (unknown command in its execute state, a STEP the
        core refuses, the state-case default), which will need exclusions
-   * - formal: the breakpoint property (an instruction at an enabled
-       breakpoint never executes after a start unless it is the start PC) and
-       the parity property (a byte written by any writer reads back with good
-       parity) are not in ``make formal``
-     - the breakpoint, parity and RAM-initialization hardware is not in this
-       tree yet
    * - mutation target (30 one-line RTL faults)
      - not built yet; single faults were only tried by hand on copies, for
        ``uart_rx``, ``cmd_exec`` and the core checkers
