@@ -431,9 +431,10 @@ unit's bound checker, which runs in every ``make test`` bench.
        in a clock (``cmd_exec`` issues one request at a time; its checker
        asserts it)
      - PASS, 10.1 s (1 bank), 57.9 s (16 banks)
-   * - ``core_debug/core_debug.sby``: ``seq_core`` at ``RAM_BANKS`` = 1 and
-       2, inputs as for ``core``, and a free watched RAM address, fixed
-       through the trace
+   * - ``core_debug/core_debug.sby``: the ``core`` harness
+       (``formal/core/core_formal.sv``) with its debug properties
+       (``PROVE_DEBUG`` = 1), ``seq_core`` at ``RAM_BANKS`` = 1 and 2, and a
+       free watched RAM address, fixed through the trace
      - k-induction, length 8
      - as for ``core``
      - PASS, 9.2 s (1 bank), 31.5 s (2 banks)

@@ -1,7 +1,7 @@
-# seq_core with free inputs: an instruction at an enabled breakpoint never
-# executes after a start unless it is the start's first; a RAM word written
-# without the inversion arm reads back as written with good parity
-# (k-induction, at 1 and 2 banks of data RAM).
+# seq_core with free inputs (core_formal, debug properties): an instruction
+# at an enabled breakpoint never executes after a start unless it is the
+# start's first; a RAM word written without the inversion arm reads back as
+# written with good parity (k-induction, 1 and 2 banks of data RAM).
 [tasks]
 banks1
 banks2
@@ -14,11 +14,11 @@ depth 8
 smtbmc yices
 
 [script]
-banks1: read_slang --top core_debug_formal -G RAM_BANKS=1 -f rtl/overseer_seq.f formal/common/formal_reset.sv formal/core_debug/core_debug_formal.sv
-banks2: read_slang --top core_debug_formal -G RAM_BANKS=2 -f rtl/overseer_seq.f formal/common/formal_reset.sv formal/core_debug/core_debug_formal.sv
-prep -top core_debug_formal
+banks1: read_slang --top core_formal -G RAM_BANKS=1 -G PROVE_DEBUG=1 -f rtl/overseer_seq.f formal/common/formal_reset.sv formal/core/core_formal.sv
+banks2: read_slang --top core_formal -G RAM_BANKS=2 -G PROVE_DEBUG=1 -f rtl/overseer_seq.f formal/common/formal_reset.sv formal/core/core_formal.sv
+prep -top core_formal
 
 [files]
 rtl ../../rtl
-formal/core_debug/core_debug_formal.sv core_debug_formal.sv
+formal/core/core_formal.sv ../core/core_formal.sv
 formal/common/formal_reset.sv ../common/formal_reset.sv

@@ -188,7 +188,7 @@ one by one:
 | `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), test programs (`tests/cases/`) |
 | `doc/` | the specification |
 | `formal/wdt/`, `formal/mmio_bridge/`, `formal/lib/` | SymbiYosys proofs of the watchdog's trip causes, the bridge's command rules and the handshake crossing |
-| `formal/core/`, `formal/host_core/`, `formal/cmd_exec/`, `formal/frame_rx/`, `formal/uart_rx/`, `formal/mmio_regs/`, `formal/common/` | proof harnesses of the sequencer's units and small groups of them |
+| `formal/core/`, `formal/core_debug/`, `formal/host_core/`, `formal/cmd_exec/`, `formal/frame_rx/`, `formal/uart_rx/`, `formal/mmio_regs/`, `formal/common/` | proof harnesses of the sequencer's units and small groups of them |
 | `scripts/formal.sh` | runs the proofs for `make formal` |
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
