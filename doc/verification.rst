@@ -632,6 +632,17 @@ bench (the first of the review rows at the end of the list).
      - not built yet; ``cmd_exec`` has three branches that no top-level
        stimulus can reach (unknown command in its execute state, a STEP the
        core refuses, the state-case default), which will need exclusions
+   * - formal: "one response header per descriptor" is proved only as a
+       safety property (no header too many); that every descriptor is
+       answered is proved only for descriptors with an error status
+     - the other answers wait for the core and for RAM grants, which the
+       harness leaves free; cmd_exec_checker's ``a_response_in_time`` checks
+       them in simulation
+   * - formal: the breakpoint proof takes the start PC from the first running
+       clock; breakpoint_checker, its SVA mirror, samples it in the last
+       halted clock
+     - they differ only when a debug PC write and a start come in one clock,
+       which cmd_exec never issues (cmd_exec_checker ``a_one_request``)
    * - mutation target (30 one-line RTL faults)
      - not built yet; single faults were only tried by hand on copies, for
        ``uart_rx``, ``cmd_exec`` and the core checkers
