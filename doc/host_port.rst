@@ -315,34 +315,34 @@ Debug address map
 
 REG_READ and REG_WRITE address a 16-bit debug space.
 
-=============================  ==============  ============  =========================
-address                        register        reads as      REG_WRITE accepts
-=============================  ==============  ============  =========================
-0x0000 .. RAM_BANKS x 128 - 1  data RAM        {bank, row}   0x00..0xFF
-0x1000 (``DbgRegW``)           W               0x00..0xFF    0x00..0xFF
-0x1001 (``DbgRegStatus``)      STATUS          bit 6 = 0     0x00..0xFF, bit 6 ignored
-0x1002 (``DbgRegBank``)        BANK            0..0x1F       0..0x1F
-0x1003 (``DbgRegFsr``)         FSR             0x00..0xFF    0x00..0xFF
-0x1004 (``DbgRegIntcon``)      INTCON          0x00..0xFF    0x00..0xFF
-0x1005 (``DbgRegPcl``)         PC[7:0]         next PC, low  0x00..0xFF
-0x1006 (``DbgRegPch``)         PC[10:8]        0..7          0..7
-0x1007 (``DbgRegSp``)          SP              0..8          0..8
-0x1008 (``DbgRegIntRegL``)     IntReg[7:0]     0x00..0xFF    0x00..0xFF
-0x1009 (``DbgRegIntRegH``)     IntReg[10:8]    0..7          0..7
-0x100A (``DbgRegIntEn``)       INT_EN          0, 1          0, 1
-0x100B (``DbgRegFaultCode``)   fault code      0..6          read only
-0x100C (``DbgRegFaultPcL``)    fault PC[7:0]   0x00..0xFF    read only
-0x100D (``DbgRegFaultPcH``)    fault PC[10:8]  0..7          read only
-0x100E (``DbgRegHaltCause``)   halt cause      0..7          read only
-0x100F (``DbgRegParityInject``) parity arm     0, 1          0, 1 (1 arms, 0 disarms)
-0x1010 + 2i, i = 0..7          stack i         low byte      0x00..0xFF
-0x1011 + 2i, i = 0..7          stack i         high, 0..7    0..7
-0x1020 (``DbgRegBp0L``)        bp0[7:0]        0x00..0xFF    0x00..0xFF
-0x1021 (``DbgRegBp0H``)        bp0[10:8]       0..7          0..7
-0x1022 (``DbgRegBp1L``)        bp1[7:0]        0x00..0xFF    0x00..0xFF
-0x1023 (``DbgRegBp1H``)        bp1[10:8]       0..7          0..7
-0x1024 (``DbgRegBpEnable``)    enables         0..3          0..3 (bit i: breakpoint i)
-=============================  ==============  ============  =========================
+================================  ==============  ============  =========================
+address                           register        reads as      REG_WRITE accepts
+================================  ==============  ============  =========================
+0x0000 .. RAM_BANKS x 128 - 1     data RAM        {bank, row}   0x00..0xFF
+0x1000 (``DbgRegW``)              W               0x00..0xFF    0x00..0xFF
+0x1001 (``DbgRegStatus``)         STATUS          bit 6 = 0     0x00..0xFF, bit 6 ignored
+0x1002 (``DbgRegBank``)           BANK            0..0x1F       0..0x1F
+0x1003 (``DbgRegFsr``)            FSR             0x00..0xFF    0x00..0xFF
+0x1004 (``DbgRegIntcon``)         INTCON          0x00..0xFF    0x00..0xFF
+0x1005 (``DbgRegPcl``)            PC[7:0]         next PC, low  0x00..0xFF
+0x1006 (``DbgRegPch``)            PC[10:8]        0..7          0..7
+0x1007 (``DbgRegSp``)             SP              0..8          0..8
+0x1008 (``DbgRegIntRegL``)        IntReg[7:0]     0x00..0xFF    0x00..0xFF
+0x1009 (``DbgRegIntRegH``)        IntReg[10:8]    0..7          0..7
+0x100A (``DbgRegIntEn``)          INT_EN          0, 1          0, 1
+0x100B (``DbgRegFaultCode``)      fault code      0..6          read only
+0x100C (``DbgRegFaultPcL``)       fault PC[7:0]   0x00..0xFF    read only
+0x100D (``DbgRegFaultPcH``)       fault PC[10:8]  0..7          read only
+0x100E (``DbgRegHaltCause``)      halt cause      0..7          read only
+0x100F (``DbgRegParityInject``)   parity arm      0, 1          0, 1 (1 arms, 0 disarms)
+0x1010 + 2i, i = 0..7             stack i         low byte      0x00..0xFF
+0x1011 + 2i, i = 0..7             stack i         high, 0..7    0..7
+0x1020 (``DbgRegBp0L``)           bp0[7:0]        0x00..0xFF    0x00..0xFF
+0x1021 (``DbgRegBp0H``)           bp0[10:8]       0..7          0..7
+0x1022 (``DbgRegBp1L``)           bp1[7:0]        0x00..0xFF    0x00..0xFF
+0x1023 (``DbgRegBp1H``)           bp1[10:8]       0..7          0..7
+0x1024 (``DbgRegBpEnable``)       enables         0..3          0..3 (bit i: breakpoint i)
+================================  ==============  ============  =========================
 
 ``DbgRegBase`` = 0x1000, ``DbgRegStackFirst`` = 0x10, ``DbgRegStackLast`` =
 0x1F, ``DbgRegLast`` = 0x24, ``DbgRegCount`` = 37. Every other address

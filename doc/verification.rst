@@ -130,7 +130,8 @@ bench                           level and parameters          checks
                                                               ops d = 0 and 1, bit ops, skips, INDF in banks 0
                                                               and 1), by STEP and RUN; MOVWF, CLRF overwrite;
                                                               squashed read; NakRamParity ranges, halted and
-                                                              running; the arm and its clearing
+                                                              running; the arm and its clearing; random
+                                                              streams over bad bytes
 ``release_breakpoints``         RAM_BANKS 2, BAUD_DIV 5       breakpoint in a loop; around a taken and an untaken
                                                               skip; on 0x008 with an IRQ (RUN and STEP); with a
                                                               HALT frame at one boundary; on a faulting
@@ -247,7 +248,11 @@ STATUS with its halt-cause byte):
   ranges containing the bad byte answer ``NakRamParity`` with LEN 0, halted
   and running, ranges beside it read; the arm reads back, is cleared by
   RESET_CORE and by writing 0, is kept by a faulting instruction, is not
-  taken by an SFR write, is refused while running;
+  taken by an SFR write, is refused while running; 16 random instruction
+  streams (the core benches' generator) run after a block reset over RAM
+  with eight bytes rewritten with bad parity through the protocol: the model
+  predicts where a parity fault stops them and which bad bytes the core
+  repairs; some streams fault and some run to their end;
 * breakpoints against the model: see the cover points BRK-1 .. BRK-7; the
   breakpoint and the HALT frame at one boundary are shown by three runs of a
   NOP sled with identical frame timing (aligned to a baud tick): without a
@@ -381,6 +386,8 @@ PAR-3       MOVWF and CLRF over a bad byte; a bad byte in a squashed slot
 PAR-4       REG_READ range with a bad byte: NakRamParity, no data, halted and running
 PAR-5       the arm: read back, cleared by RESET_CORE and by 0, kept by a fault, not taken by
             an SFR write, refused while running
+PAR-6       random streams over bad bytes: streams stopped by a parity fault and streams that
+            end (bytes repaired by core writes counted)
 BRK-1       a breakpoint in a loop, hit on every pass with RUN
 BRK-2       breakpoint on the word after a taken skip (hit) and on the skipped word (not hit);
             after an untaken skip (hit)
@@ -712,11 +719,13 @@ bench (the first of the review rows at the end of the list).
      - these predate the RAM initialization; the tests follow
        `Initialization after reset`_ and `Internal registers`_ (RAM cleared,
        stack entries reset, first fetch in clock ``RAM_BANKS`` x 128)
-   * - whether a ``run_req`` or ``step_req`` in the last clock of the RAM
-       initialization (the clock of its last write) is ignored is read from
-       "ignored meanwhile"; the core bench expects it ignored
-     - the specification does not name the clock; a request there would
-       start Q1 in the same clock as the strap does
+   * - ``run_req`` and ``step_req`` during the RAM initialization are tested
+       only in a core bench, forced on ``dbg_if``; whether a request in the
+       clock of the last initialization write is ignored is read from
+       "ignored meanwhile", and the bench expects it ignored
+     - no frame completes during the initialization; the specification does
+       not name that clock, where a request would start Q1 in the same clock
+       as the strap does
    * - a breakpoint and a HALT frame at one boundary: the halted PC of the
        runs without a breakpoint comes from the HALT answer and is checked
        against the count of 4-clock NOP slots since RUN, not predicted by the
@@ -734,12 +743,6 @@ bench (the first of the review rows at the end of the list).
        not checked against the model byte by byte
      - the specification allows each byte to come from a different state;
        only reads of RAM that the running program does not write are made
-   * - no checker assertion says that the parity arm falls only at a RAM
-       write, a core reset or its own register write, so a faulting
-       instruction that would write RAM keeping the arm is checked by
-       ``review_probes::test_arm_kept_by_a_faulting_ram_write`` alone
-     - the parity checker asserts that the arm rises only by its register and
-       clears at the write it inverts, not that nothing else clears it
    * - three checker assertions restate the gate they check:
        ``a_init_no_other_writer`` (host half) and ``a_init_no_grant`` take
        ``host_ram_write`` and ``host_grant`` after their
@@ -754,3 +757,8 @@ bench (the first of the review rows at the end of the list).
        grant clock and enters ``cmd_exec``'s response decision in that clock
      - this host-side path is not named in the boundary timing row above and
        has not been timed either
+   * - the core benches deposit only good-parity RAM images; bad parity is
+       planted only through the protocol (``DbgRegParityInject``)
+     - the core checkers follow each word's parity through the RAM write port
+       and assert that a word reads back as written; a deposit with bad
+       parity would trip them

@@ -292,15 +292,15 @@ async def test_run_and_step_ignored_during_initialization(dut):
         # Model clock 0 is clock 0 of the initialization.
         bench.origin_ps = release_ps + (RESET_SYNC_EDGES - 0.5) * CLOCK_PS
         for request, clock in (("run_req", 0), ("step_req", 1), ("run_req", last // 2),
-                               ("step_req", last - 1), ("run_req", last)):
+                               ("step_req", last - 1)):
             await bench.pulse(request, clock)
-        await bench.wait_clock(last + 1, offset_ps=1)
-        await ReadOnly()
         if bench.fetch_ps:
             raise CoreMismatch(f"a fetch during the initialization, clock "
                                f"{bench.clock_of(bench.fetch_ps[0])}")
         bench.compare_run_state(model, "requests during the initialization")
-        bench.check_ram_initialized("requests during the initialization")
+        # One more in the clock of the last write, then the one that counts right after it:
+        # the lockstep finds the first fetch in the clock after that one, not earlier.
+        await bench.pulse("run_req", last)
         await bench.resume(model, late_request, last + 1)
         results = await bench.run_lockstep(model, stop_after_retires=6,
                                            single_step=late_request == "step_req",
