@@ -421,7 +421,7 @@ every clock), forces a reset in the first clock and checks every later
 clock that is not a reset clock. Internal signals are read by hierarchical
 name. Each property is written there as an immediate assertion in a clocked
 block (Yosys takes no sequence operators), and as concurrent SVA in the
-unit's bound checker, which runs in every ``make test`` bench.
+unit's bound checker, which runs in every ``make test`` bench that holds the unit.
 
 .. list-table:: Sequencer proofs (status and times of one ``make formal`` run on this machine, 8 cores, a layout running)
    :header-rows: 1
