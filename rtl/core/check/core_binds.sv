@@ -81,7 +81,8 @@ bind regfile regfile_checker u_regfile_checker (
     .w                (w_q),
     .status           (status_q),
     .bank             (bank_q),
-    .fsr              (fsr_q)
+    .fsr              (fsr_q),
+    .core_ram_write   (core_ram_write)
 );
 
 bind pc_stack pc_stack_checker u_pc_stack_checker (

@@ -23,7 +23,8 @@ module regfile_checker
     input logic [   DataWidth-1:0] w,
     input logic [   DataWidth-1:0] status,
     input logic [   BankWidth-1:0] bank,
-    input logic [   DataWidth-1:0] fsr
+    input logic [   DataWidth-1:0] fsr,
+    input logic                    core_ram_write
 );
 
   // Random initial state: a clock edge can come before the reset has reached
@@ -44,6 +45,10 @@ module regfile_checker
   a_core_owns_read_port :
   assert property (@(posedge clk) disable iff (checks_off) ram_read_phase |-> (read_addr == core_ram_addr))
   else $error("regfile: RAM read port not with the core in Q3");
+
+  a_halted_no_core_ram_write :
+  assert property (@(posedge clk) disable iff (checks_off) halted |-> !core_ram_write)
+  else $error("regfile: RAM write by a halted core");
 
   a_grant_requested :
   assert property (@(posedge clk) disable iff (checks_off) host_grant |-> host_read || host_write)
