@@ -1,6 +1,16 @@
 `verilator_config
-// Simulation only: the core benches raise run-control requests on dbg_if in an
-// exact phase, in place of cmd_exec, by forcing these nets.
+// Simulation only. Every variable is readable from cocotb; only the bench's top (its
+// harness or a block's flat top, made writable by tests/run.py) and the variables below
+// are writable, so Verilator does not re-evaluate all combinational logic at every clock.
+public_flat_rd -module "*" -var "*"
+// The benches preload the data RAM (it is not reset) by a deposit into its storage.
+public_flat_rw -module "ram_1r1w_flop" -var "storage"
+// The core benches raise run-control requests on dbg_if in an exact phase, in place of
+// cmd_exec, by forcing these nets.
+public_flat_rw -module "dbg_if" -var "halt_req"
+public_flat_rw -module "dbg_if" -var "run_req"
+public_flat_rw -module "dbg_if" -var "step_req"
+public_flat_rw -module "dbg_if" -var "reset_req"
 forceable -module "dbg_if" -var "halt_req"
 forceable -module "dbg_if" -var "run_req"
 forceable -module "dbg_if" -var "step_req"

@@ -17,7 +17,7 @@ from top_env import CLOCK_PS, TopEnv
 BAUD_DIV = 20  # 115200 baud at 36.864 MHz
 RAM_BANKS = 2
 REQUIRED_FRACTION = 0.99
-TOTAL_FRAMES_REQUIRED = 1000  # over the two glitch benches together
+TOTAL_FRAMES_REQUIRED = 1000  # over the glitch benches together (tests/top/benches.py)
 SIXTEENTHS = 16
 # Idle bits before a frame's SOF, and the share of later bytes sent after an idle gap.
 PRE_GAP_BITS = (0.5, 2.0)

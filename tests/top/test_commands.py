@@ -12,8 +12,9 @@ from model.assembler import assemble_with_symbols
 from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer
 from top_env import CLOCK_PS, EventCounter, TopEnv, now_ps
 
-RAM_BANKS = int(os.environ.get("TOP_RAM_BANKS", "2"))
-BAUD_DIV = int(os.environ.get("TOP_BAUD_DIV", "20"))
+# The bench's parameters, from tests/run.py.
+RAM_BANKS = int(os.environ.get("BENCH_RAM_BANKS", "2"))
+BAUD_DIV = int(os.environ.get("BENCH_BAUD_DIV", "20"))
 RAM_SIZE = RAM_BANKS * 128
 REG = fm.debug_register
 ALL_REGISTERS = list(fm.REGISTER_LIMIT)

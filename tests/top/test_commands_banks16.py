@@ -1,19 +1,15 @@
 """The command tests with 16 RAM banks (the largest data RAM), a program memory with one
-clock of read latency and BAUD_DIV 21 (set in benches.py): not a multiple of the four
+clock of read latency and an odd BAUD_DIV (set in benches.py): not a multiple of the four
 phases, so the HALT latency sweep meets every phase of the core. The tests whose outcome
 depends on the RAM size, the program-memory timing or the phase alignment run here, with
 the random command sequences (over the whole 2 KiB RAM) and a frame of every legal LEN;
 the rest run in top_commands only, to keep both benches short."""
 
 import copy
-import os
 
-os.environ["TOP_RAM_BANKS"] = "16"
-os.environ["TOP_BAUD_DIV"] = "21"
-
-import cocotb  # noqa: E402
-from model import frame_model as fm  # noqa: E402
-from test_commands import (  # noqa: E402,F401  (the tests, collected by cocotb)
+import cocotb
+from model import frame_model as fm
+from test_commands import (  # noqa: F401  (the tests, collected by cocotb)
     ALL_REGISTERS,
     RAM_SIZE,
     REG,

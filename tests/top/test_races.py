@@ -2,6 +2,8 @@
 CPU loop (with and without a field write in the host's clock), host against field, CPU
 against field, and a PCL/PCH write racing a HALT frame in each phase of the instruction."""
 
+import os
+
 import cocotb
 from model import frame_model as fm
 from model.isa_model import IsaModel
@@ -27,7 +29,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from top_env import CLOCK_PS, TopEnv
 
 RAM_BANKS = 2
-BAUD_DIV = 21  # the bench's divisor: odd, so ticks meet every clock of the CPU loops
+# The bench's divisor, from tests/run.py: coprime with the 4-, 16- and 20-clock CPU loops,
+# so ticks meet every clock of them.
+BAUD_DIV = int(os.environ.get("BENCH_BAUD_DIV", "21"))
 MMIO_RESET = 0
 REQUEST_AND_ACK_BITS = 160  # MMIO_WRITE (8 bytes) and its ACK (6 bytes), with slack
 CALIBRATION_SAMPLES = 24  # clocks sampled after the host strobe of the first frame
