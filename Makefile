@@ -72,6 +72,12 @@ format:
 test:
 	$(PYTHON) tests/run.py --jobs $(JOBS)
 
+# Line and branch coverage of the design and the test plan's cover points, from the data
+# make test leaves (its benches are built with coverage); fails when it is missing.
+.PHONY: coverage
+coverage:
+	$(PYTHON) scripts/coverage.py
+
 elab:
 	mkdir -p build
 	yosys -q -l build/elab.log -c scripts/elab.tcl

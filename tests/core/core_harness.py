@@ -14,6 +14,8 @@ from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge, Timer, Val
 
 # The model lives in tests/model; the runner's environment does not always carry tests/.
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from lib import cover
+from model import isa_model
 from model.assembler import assemble_with_symbols
 from model.isa_model import (BANK_ROWS, PC_MASK, SFR_MMIO_FIRST, SFR_PCH,
                              IsaModel, decode, disassemble)
@@ -222,6 +224,7 @@ class CoreBench:
             await ReadOnly()
             if self.fetch_ps or not self.dut.core_halted.value:
                 raise CoreMismatch("boot strap 1: the core did not stay halted")
+            cover.hit("RUN-3", "boot_strap_1")
             # Model clock 0 is set to the next rising edge; requests are placed from there.
             await RisingEdge(self.dut.clk)
             self.origin_ps = get_sim_time("ps")
@@ -230,6 +233,7 @@ class CoreBench:
             await ReadOnly()
             if not self.dut.rom_re.value:
                 raise CoreMismatch(f"no fetch within {FIRST_FETCH_LIMIT} clocks of reset")
+            cover.hit("RUN-3", "boot_strap_0")
             self.origin_ps = get_sim_time("ps")
             self.log.debug("first fetch %d ps after reset release", self.origin_ps - release_ps)
         return model
@@ -351,6 +355,7 @@ class CoreBench:
         results = []
         retires = 0
         while len(results) < max_slots and not model.halted:
+            status_before = model.status
             slot = model.step()
             results.append(slot)
             self.slots.append(slot)
@@ -372,11 +377,14 @@ class CoreBench:
                 model.halt()
             if slot.kind == "retire":
                 await self._expect_retire(slot, model, where)
+                cover_retire(slot, status_before, model.status)
                 retires += 1
             else:
                 await self._expect_silent_slot(slot, where)
             if model.halted:
                 await self._expect_halted(model, slot, where)
+                if slot.kind == "fault":
+                    cover.hit("RUN-4", isa_model.FAULT_NAMES[slot.fault_code])
             self._time_slots(where)
             if stop_after_retires is not None and retires >= stop_after_retires:
                 break
@@ -403,6 +411,10 @@ class CoreBench:
             if model.halted:
                 model.advance_to(self.now_clock())
             self.compare_final_state(model, f"{name} end")
+        # Pins whose rising edges were made, their IF sets compared instruction by instruction.
+        for pin, rise_clock in rises:
+            if rise_clock < self.now_clock():
+                cover.hit("IRQ-1", f"pin{pin}")
         return results
 
     async def _expect_fetch(self, index, clock, address, where):
@@ -538,3 +550,20 @@ class CoreBench:
         model.reset()
         model.advance_to(clock + 1)
         self.compare_final_state(model, where)
+
+
+STATUS_SFR = 0x11
+COVERED_FLAGS = {"C": 0, "DC": 1, "Z": 2, "N": 3, "OV": 4, "DE": 5}  # STATUS bits
+
+
+def cover_retire(slot, status_before, status_after):
+    """Cover point ISA-1 of a retired instruction that matched the model: its mnemonic (with
+    d), and each flag it set or cleared (STATUS as its destination aside)."""
+    mnemonic, operands = decode(slot.word)
+    cover.hit("ISA-1", f"{mnemonic}_d{operands['d']}" if "d" in operands else mnemonic)
+    if slot.write and not slot.write[0] and slot.write[1] == STATUS_SFR:
+        return
+    for flag, bit in COVERED_FLAGS.items():
+        before, after = status_before >> bit & 1, status_after >> bit & 1
+        if before != after:
+            cover.hit("ISA-1", f"{flag}_{'set' if after else 'cleared'}")

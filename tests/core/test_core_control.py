@@ -9,6 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from core_harness import CoreBench, CoreMismatch, case_image
 from model.isa_model import FAULT_UNDEFINED_OPCODE, IRQ_VECTOR, IsaModel, decode
+from lib import cover
 
 def dry_slots(image, ram_banks, count):
     """The first `count` slots of a run from reset (a dry run of the model)."""
@@ -62,6 +63,7 @@ async def test_halt_request_in_each_phase(dut):
     print(f"FIGURE halt latency, request to halted: max {max(latencies)} clocks over "
           f"{len(latencies)} requests, limit 4")
     assert max(latencies) <= 4
+    cover.hit("RUN-1", "halt_each_phase")
 
 
 @cocotb.test()
@@ -81,6 +83,7 @@ async def test_halt_on_a_skip(dut):
         assert (results[-1].kind, results[-1].pc) == expected_last, f"{name}: {results[-1]}"
         assert model.pc == symbols["AFTER"], f"{name}: halted PC {model.pc:#x}"
         await run_again(bench, model, name)
+    cover.hit("RUN-1", "halt_on_skip")
 
 
 @cocotb.test()
@@ -129,6 +132,7 @@ async def test_halt_into_an_interrupt_entry(dut):
         assert results[-1].interrupt_entry and model.pc == IRQ_VECTOR, name
         assert model.intreg == symbols["SET"] + 1
         await run_again(bench, model, name)
+    cover.hit("RUN-1", "halt_with_interrupt_entry")
 
 
 async def step_once(bench, model, name):
@@ -185,6 +189,7 @@ async def test_step_each_class_and_into_an_interrupt_entry(dut):
     await ReadOnly()
     model.advance_to(bench.now_clock())
     bench.compare_final_state(model, "after the steps")
+    cover.hit("RUN-2", "step_each_class", "step_into_interrupt_entry")
 
 
 @cocotb.test()
@@ -213,6 +218,7 @@ async def test_fault_refuses_run_and_step_until_core_reset(dut):
     await bench.core_reset(model, bench.now_clock() + 2, "core reset while faulted")
     results = await run_again(bench, model, "after the core reset")
     assert results[-1].kind == "fault" and model.fault_pc == 4
+    cover.hit("RUN-2", "step_that_faults")
 
 
 @cocotb.test()
@@ -230,6 +236,7 @@ async def test_core_reset_in_each_phase(dut):
         await bench.core_reset(model, request, name)
         assert model.pc == 0 and model.halted and model.mmio[1] == 0x3C
         await run_again(bench, model, name, retires=14)
+    cover.hit("RUN-3", "core_reset_each_phase")
 
 
 @cocotb.test()

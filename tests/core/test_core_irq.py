@@ -10,6 +10,7 @@ import cocotb
 from core_harness import (NOMINAL_CLOCK_MHZ, TIMING_BY_CLASS, CoreBench, case_image,
                           source_image)
 from model.isa_model import FAULT_RETFIE_OUTSIDE, IRQ_VECTOR, IsaModel, decode
+from lib import cover
 
 PULSE_CLOCKS = 6
 TIMING_CLASSES = ("byte", "bit", "literal", "jump", "return", "skip", "squashed slot",
@@ -95,6 +96,7 @@ async def test_irq_on_taken_skip_every_phase(dut):
             assert all(slot.pc != skip_pc + 1 or slot.kind == "squash" for slot in results)
             outcomes[edge] = (entry.kind, entry.pc)
         dut._log.info("%s: entry by edge %s", skip, outcomes)
+    cover.hit("IRQ-2", *(f"phase{phase}" for phase in range(1, 9)))
 
 
 @cocotb.test()
@@ -176,6 +178,7 @@ async def test_retfie_inside_isr(dut):
                 "re-entry must save the RETFIE target"
         retfies = [slot for slot in results if decode(slot.word)[0] == "RETFIE"]
         assert len(retfies) == expected_entries and all(slot.kind == "retire" for slot in retfies)
+    cover.hit("IRQ-3", "inside_nothing_pending", "inside_flag_pending")
 
 
 @cocotb.test()
@@ -190,6 +193,7 @@ async def test_retfie_outside_isr_faults(dut):
     assert len(entries_of(results)) == 1
     assert results[-1].kind == "fault" and results[-1].fault_code == FAULT_RETFIE_OUTSIDE
     assert model.fault_pc == symbols["LATE"] and model.int_en == 1
+    cover.hit("IRQ-3", "outside")
 
 
 @cocotb.test()
@@ -257,6 +261,7 @@ async def test_intcon_write_window_of_hardware_sets(dut):
         assert flag == (offset >= -4), \
             f"first CLRF, IF0 set at the edge starting clock {offset:+d} of the second: " \
             f"IF0 = {flag} after the first write"
+    cover.hit("IRQ-4", "sweep_both_limits")
 
 
 @cocotb.test()
@@ -330,6 +335,7 @@ async def test_every_ie_if_combination(dut):
     expected = sum(1 for value in range(256) if (value >> 4) & value & 0xF)
     assert expected == 175
     assert len(entries_of(results)) == expected == model.ram[0x50]
+    cover.hit("IRQ-1", "ie_if_gie0", "ie_if_gie1")
 
 
 @cocotb.test()

@@ -13,6 +13,7 @@ from model.isa_model import (BIT_C, BIT_DC, BIT_DE, BIT_N, BIT_OV, BIT_Z, FAULT_
                              FAULT_STACK_UNDERFLOW, FAULT_UNDEFINED_OPCODE, IsaModel,
                              add_flags, decode, package_mismatches, sub_flags)
 from model.assembler import BYTE_OPS
+from lib import cover
 
 # The check vectors of the specification (Instruction set, Flags): (a, b, r, flags).
 SPEC_ADD_VECTORS = [
@@ -312,6 +313,7 @@ async def test_status_as_destination(dut):
     status_writes = [slot.write[2] for slot in results if slot.write and slot.write[1] == 0x11
                      and not slot.write[0]]
     assert all(not value & 0x40 for value in status_writes) and len(status_writes) >= 30
+    cover.hit("ISA-3", "each_class")
 
 
 @cocotb.test()
@@ -336,6 +338,7 @@ async def test_undefined_opcodes_fault(dut):
         model, _results = await run_image(bench, image, f"undefined {code:#06x}",
                                           FAULT_UNDEFINED_OPCODE)
         assert model.fault_pc == 3 and model.w == 0x00 and model.ram[0x30] == 0x5A
+    cover.hit("ISA-2", "every_range")
 
 
 @cocotb.test()
@@ -345,6 +348,7 @@ async def test_undefined_codes_in_squashed_slots(dut):
                                        "undefined in squashed slots")
     squashed = [slot.word for slot in results if slot.kind == "squash"]
     assert sum(1 for word in squashed if decode(word)[0] == "UNDEFINED") == 10
+    cover.hit("ISA-2", "squashed_slot")
 
 
 @cocotb.test()
@@ -408,6 +412,9 @@ async def test_ram_range_direct_and_indirect(dut):
     expected = FAULT_RAM_RANGE if banks < 16 else None
     await run_case(bench, "ram_range_direct", expected)
     await run_case(bench, "ram_range_indf", expected)
+    if banks < 16:  # the first bad bank exists
+        cover.hit("ISA-4", "range_direct_read", "range_direct_write", "range_indirect_read",
+                  "range_indirect_write")
 
 
 @cocotb.test()
@@ -419,6 +426,8 @@ async def test_indf_fsr_across_banks(dut):
                                       "indf all banks", expected)
     reached = {slot.write[1] >> 7 for slot in results if slot.write and slot.write[0]}
     assert reached == set(range(min(bench.ram_banks, 16))), f"INDF reached banks {reached}"
+    if bench.ram_banks == 16:
+        cover.hit("ISA-4", "indf_every_bank_pair")
 
 
 @cocotb.test()
@@ -435,6 +444,7 @@ async def test_computed_jumps(dut):
     assert visited.count(0x000) == 2, "PC did not wrap from 0x7FF to 0x000"
     assert sum(1 for slot in results if decode(slot.word)[0] == "MOVLB") == 2 + 1 + 32
     assert model.bank == 31
+    cover.hit("ISA-5", "pcl_write", "pch_write", "page_wrap", "pc_wrap")
 
 
 @cocotb.test()

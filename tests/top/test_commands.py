@@ -11,6 +11,7 @@ from model import frame_model as fm
 from model.assembler import assemble_with_symbols
 from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer
 from top_env import CLOCK_PS, EventCounter, TopEnv, now_ps
+from lib import cover
 
 # The bench's parameters, from tests/run.py.
 RAM_BANKS = int(os.environ.get("BENCH_RAM_BANKS", "2"))
@@ -180,6 +181,8 @@ async def test_every_command(dut):
     await env.command(fm.CmdRun, expect=fm.StatusAck)
     await env.command(fm.CmdResetCore, expect=fm.StatusAck)
     await env.check_state()
+    cover.hit("CMD-2", "at_limit")
+    cover.hit("CMD-3", "one_word", "sixteen_words", "at_2048_minus_n")
 
 
 STEP_PROGRAM = """
@@ -318,6 +321,7 @@ async def test_nak_framing_break_timeout(dut):
         await env.send_raw_character(byte)
     await expect_line_nak(env, fm.NakFramingError, line_idle_ps=now_ps())
     await env.check_state(stack=False)
+    cover.hit("FRM-2", "idle_gap_restarted")
 
 
 @cocotb.test()
@@ -359,6 +363,7 @@ async def test_nak_timeout(dut):
         assert response == fm.Response(fm.NakTimeout, 0), f"expected timeout NAK, got {response}"
         await env.expect_silence()
     await env.check_state(stack=False)
+    cover.hit("FRM-2", "timeout")
 
 
 @cocotb.test()
@@ -407,6 +412,8 @@ async def test_nak_frame_checks(dut):
     await env.command(fm.CmdProgRead, fm.prog_read_payload(0x0A5, 2), expect=fm.StatusAck)
     await env.expect_silence(bits=40)
     await env.check_state(stack=False)
+    cover.hit("CRC-1", "len_over_34")
+    cover.hit("FRM-5", "sof_in_payload", "non_sof_between_frames")
 
 
 @cocotb.test()
@@ -448,6 +455,7 @@ async def test_nak_bad_argument(dut):
         await env.command(fm.CmdMmioRead, bytes([index]), expect=fm.NakBadArgument)
         await env.command(fm.CmdMmioWrite, bytes([index, 0x42]), expect=fm.NakBadArgument)
     await env.check_state(stack=False)
+    cover.hit("CMD-2", "beyond_limit")
 
 
 @cocotb.test()
@@ -552,6 +560,7 @@ async def test_nak_busy(dut):
     # Back to normal: the dropped MMIO_WRITE sent again executes.
     await env.frame(mmio, expect=fm.StatusAck)
     await env.check_state(registers=False)
+    cover.hit("FRM-4", "busy_owed", "second_dropped")
 
 
 # ---------------------------------------------------------------------------
@@ -568,6 +577,7 @@ async def resend_identical(env, frame, original):
     again = await env.transact(frame)
     assert again is not None and again.frame() == original.frame(), (
         f"retransmission answered {again}, first answer {original}")
+    cover.hit("FRM-3", fm.COMMAND_NAMES[frame[1]])
 
 
 def deposit_ram(env, address, value):

@@ -8,6 +8,7 @@ the rest run in top_commands only, to keep both benches short."""
 import copy
 
 import cocotb
+from lib import cover
 from model import frame_model as fm
 from test_commands import (  # noqa: F401  (the tests, collected by cocotb)
     ALL_REGISTERS,
@@ -37,6 +38,7 @@ async def test_every_legal_length(dut):
     await env.command(fm.CmdMmioRead, bytes([fm.SfrMmioFirst + 5]), expect=fm.StatusAck)
     await env.command(fm.CmdRegRead, fm.reg_read_payload(RAM_SIZE - 3, 3), expect=fm.StatusAck)
     await env.check_state(registers=False)
+    cover.hit("CRC-1", "every_legal_len")
 
 
 # ---------------------------------------------------------------------------

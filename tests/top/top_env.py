@@ -6,6 +6,7 @@ import logging
 import random
 
 import cocotb
+from lib import cover
 from model import frame_model as fm
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
@@ -142,7 +143,10 @@ class TopEnv:
             assert not garbage, f"bytes outside a response frame: {garbage.hex()}"
             self.pending.extend(responses)
             if self.pending:
-                return self.pending.pop(0)
+                response = self.pending.pop(0)
+                if response.status in fm.STATUS_NAMES and response.status != fm.StatusAck:
+                    cover.hit("FRM-1", fm.STATUS_NAMES[response.status])
+                return response
             remaining = deadline - now_ps()
             if remaining <= 0:
                 return None
@@ -172,6 +176,9 @@ class TopEnv:
         return await self.frame(frame, expect=expect, mmio_lost=mmio_lost)
 
     async def frame(self, frame, expect=None, mmio_lost=False):
+        state = "halted" if self.model.halted else "running"
+        last = self.model.last_ack
+        repeated = last is not None and last[:2] == (frame[2], fm.frame_crc(frame))
         expected = self.model.execute(frame, mmio_lost=mmio_lost)
         actual = await self.transact(frame)
         assert fm.response_matches(expected, actual), (
@@ -179,6 +186,12 @@ class TopEnv:
         if expect is not None:
             assert expected.status == expect, (
                 f"test expects status {expect:#x}, model gives {expected}")
+        if expected.status == fm.StatusAck and frame[1] in fm.COMMAND_NAMES:
+            name = fm.COMMAND_NAMES[frame[1]]
+            if repeated and frame[1] not in fm.READ_COMMANDS:
+                cover.hit("FRM-3", name)  # the stored response resent, not executed again
+            elif state == "halted" or frame[1] in cover.RUNNING_COMMANDS:
+                cover.hit("CMD-1", f"{name}_{state}")
         return actual
 
     # --- state read-back ------------------------------------------------------

@@ -12,6 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from model.frame_model import PKG
 from unit_harness import start_clock
+from lib import cover
 
 MMIO_COUNT = PKG["MmioCount"]
 FIRST_ADDRESS = PKG["SfrMmioFirst"]
@@ -265,6 +266,7 @@ async def test_write_priority_every_alignment(dut):
                 assert bench.registers()[index] == data[winner], f"timing {when}: {winner} should have won"
                 outcomes.add((winner, sum(lost_seen)))
     assert ("cpu", 1) in outcomes and ("host", 0) in outcomes and ("field", 0) in outcomes
+    cover.hit("MMIO-1", "cpu_host", "host_field", "cpu_field", "all_three")
 
 
 @cocotb.test()
@@ -351,6 +353,7 @@ async def test_events_and_reads(dut):
         assert int(dut.mmio_write_event.value) == 1 << index and bench.registers()[index] == 0x11
         await bench.idle()
     await bench.idle(2)
+    cover.hit("MMIO-2", "cpu_write", "cpu_read", "host_write", "host_read")
 
 
 @cocotb.test()

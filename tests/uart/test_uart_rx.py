@@ -15,6 +15,7 @@ from cocotbext.uart import UartSource
 from lib.line_glitch import drive_glitches, isolated_glitches
 from uart_line import BeatMonitor, LineEdgeRecorder, character_levels, drive_character, drive_levels, drive_low
 from unit_harness import CLOCK_PS, OVERSAMPLE, bit_ps, clocks, now_ps, reset, start_clock
+from lib import cover
 
 BAUD_DIV = 20
 BIT_PS = bit_ps(BAUD_DIV)
@@ -156,6 +157,7 @@ async def test_every_byte_value(dut):
         assert int(dut.rx_line_active.value) == 0, f"line_active high {gap_ps} ps after the stop bit of {value:#04x}"
     await Timer(2 * BIT_PS, unit="ps")
     expect_good_beats(monitor.take(), values, starts)
+    cover.hit("UART-1", "baud0")
 
 
 async def send_with_uart_source(dut, monitor, baud, values):
@@ -216,6 +218,7 @@ async def test_baud_tolerance(dut):
     for actual, _, _, beats, values in results:
         assert abs(actual) >= BAUD_TOLERANCE
         expect_good_beats(beats, values)
+    cover.hit("UART-1", "baud-2", "baud+2")
 
 
 @cocotb.test()
@@ -287,6 +290,7 @@ async def test_next_start_right_after_stop_sample_11(dut):
         await drive_character(dut.host_txd, value, BIT_PS)
         await Timer(BIT_PS, unit="ps")
         expect_good_beats(monitor.take(), [value])
+    cover.hit("UART-5", "resume_after_stop")
 
 
 @cocotb.test()
@@ -334,6 +338,7 @@ async def test_stop_glitch_running_into_next_start(dut):
                 except AssertionError as error:
                     failures.append(f"{case}: {error}")
     assert not failures, f"{len(failures)} of {cases} pairs wrong: " + "; ".join(failures[:8])
+    cover.hit("UART-5", "glitch_into_next_start")
 
 
 # Noise on the idle line, one level a sample from the first falling edge: the start vote
@@ -370,6 +375,7 @@ async def test_false_start_low_at_sample_11_into_next_start(dut):
             except AssertionError as error:
                 failures.append(f"{case}: {error}")
     assert not failures, f"{len(failures)} of {cases} characters wrong: " + "; ".join(failures[:8])
+    cover.hit("UART-5", "resume_after_false_start")
 
 
 @cocotb.test()
@@ -401,6 +407,7 @@ async def test_restart_after_glitch_on_idle_line(dut):
                 except AssertionError as error:
                     failures.append(f"{case}: {error}")
     assert not failures, f"{len(failures)} of {cases} restarts wrong: " + "; ".join(failures[:8])
+    cover.hit("UART-5", "restart_after_idle_glitch")
 
 
 @cocotb.test()
@@ -430,6 +437,7 @@ async def test_no_restart_on_a_short_high_run(dut):
             except AssertionError as error:
                 failures.append(f"{case}: {error}")
     assert not failures, f"{len(failures)} of {cases} characters wrong: " + "; ".join(failures[:8])
+    cover.hit("UART-5", "no_restart_short_high")
 
 
 def glitch_sweep():
@@ -462,6 +470,7 @@ async def test_glitch_at_every_sample_position(dut):
             if len(beats) != 1 or beats[0].data != value or beats[0].flagged or beats[0].overrun:
                 failures.append(f"{value:#04x} bit {bit} samples {first}..{first + width - 1}: {describe(beats)}")
     assert not failures, f"{len(failures)} glitched characters not received: " + "; ".join(failures[:12])
+    cover.hit("UART-2", "width1", "width2", "width3")
 
 
 @cocotb.test()
@@ -484,6 +493,7 @@ async def test_false_starts(dut):
     await Timer(2 * BIT_PS, unit="ps")
     expect_good_beats(monitor.take(), sent)
     assert int(dut.rx_line_active.value) == 0
+    cover.hit("UART-3", "false_start", "rearm_false_start")
 
 
 @cocotb.test()
@@ -506,6 +516,7 @@ async def test_framing_error(dut):
         await drive_character(dut.host_txd, good_value, BIT_PS)
         await Timer(BIT_PS, unit="ps")
         expect_good_beats(monitor.take(), [good_value])
+    cover.hit("UART-3", "framing_error", "rearm_framing_error")
 
 
 @cocotb.test()
@@ -530,6 +541,7 @@ async def test_break_lengths(dut):
         await drive_character(dut.host_txd, good_value, BIT_PS)
         await Timer(BIT_PS, unit="ps")
         expect_good_beats(monitor.take(), [good_value])
+    cover.hit("UART-3", "break", "rearm_break")
 
 
 async def low_line_with_glitches(dut, rng, duration_ps):
@@ -657,6 +669,7 @@ async def test_reset_mid_character_random(dut):
             await drive_character(dut.host_txd, value, BIT_PS)
         await Timer(BIT_PS, unit="ps")
         expect_good_beats(monitor.take(), values)
+    cover.hit("UART-4", "reset_in_character")
 
 
 @cocotb.test()
@@ -742,6 +755,7 @@ async def test_overrun(dut):
     await ready_task
     await Timer(BIT_PS, unit="ps")
     expect_good_beats(monitor.take(), [0x96, 0x69])
+    cover.hit("UART-4", "overrun")
 
 
 async def set_ready_after(dut, delay_ps):
