@@ -98,7 +98,7 @@ What works, as run on this branch:
   each, and failed on each.
 
 Tests of the companion blocks, with models written from their chapters
-(`tests/model/reg_port.py`, `wdt_model.py`, `bridge_model.py`):
+(`tests/model/reg_port.py`, `wdt_model.py`, `bridge_model.py`, `icap_model.py`):
 - `wdt_directed` and `wdt_sweep` (`tests/wdt/`): the register port and the
   COUNT read side effect, enable by register and strap, every trip cause,
   the window edges mid-tick and at exact edges, the warning point, lock,
@@ -112,7 +112,34 @@ Tests of the companion blocks, with models written from their chapters
 - `system_wdt` (`tests/system/`): the sequencer, the bridge and the watchdog
   running `tests/cases/wdt_service.asm`: a serviced loop does not trip, a
   stalled program trips LATE and an early service trips EARLY, as the model
-  says.
+  says;
+- `icap_c4`, `icap_c1` and `icap_c8` (`tests/icap/`, one per `CHANNELS`
+  value): the register port, the interrupt latency (printed on `FIGURE`
+  lines), the debounce threshold at D - 1, D and D + 1 tick clocks,
+  bouncing inputs, every edge select, overrun, atomic reads across a carry,
+  TIME wrap, reset in operation, all channels at once, random sequences;
+  every read and every `irq` change is compared with the model clock by
+  clock;
+- `icap_system` (`tests/icap_system/`): the sequencer, the bridge and
+  `overseer_icap` with its `irq` on the sequencer's `irq` pins; the
+  interrupt routine reads each capture through the bridge into RAM, read
+  back by REG_READ and compared with the model replayed on the recorded pins
+  and register-port strobes;
+- `safe_out_o8`, `safe_out_o3`, `safe_out_o8_a5`, `safe_out_random_o8` and
+  `safe_out_random_o3` (`tests/safe_out/`, model `tests/model/safe_out_model.py`):
+  `overseer_safe_out` at its defaults (8 outputs, safe value 0), at 3 outputs
+  with safe value 101b and (directed tests) at 8 outputs with 0xA5, compared with its clock-level model in every clock (`out_drive`,
+  `safe_state`, every read): the register port, readback stuck on and off, a
+  short between two outputs, the settle thresholds, test-pulse timing and
+  stagger against the chapter's formulas, test-pulse faults, every cause alone
+  and together, the asynchronous path and the reset with the clock stopped, the
+  unlock rules, reset in operation, and random sequences on four fixed seeds;
+- `system_safe_out` (`tests/system/`, harness `tb_system_safe.sv`): the
+  sequencer, the bridge, the watchdog and the driver running
+  `tests/cases/safe_out_wdt.asm`: the program configures and unlocks the driver
+  and writes its COMMAND through the bridge; a serviced loop keeps it
+  unlocked, a stalled program trips the watchdog, whose trip forces the safe
+  state.
 
 Not yet: coverage, mutation and layout runs of the companion blocks. Their
 known issues are listed at the end of each block's chapter.
