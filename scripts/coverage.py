@@ -123,6 +123,7 @@ def main():
     for source in sorted(design_files(every_list) - design):
         problems.append(f"{source.relative_to(REPO)}: in no bench's file lists, so never run")
     merged = {}
+    covers = defaultdict(int)  # the checkers' cover properties: (file, line) -> count
     bins = defaultdict(lambda: defaultdict(int))
     for bench in benches:
         folder = run.BUILD / bench.name
@@ -136,6 +137,8 @@ def main():
             problems.append(f"{bench.name}: coverage data older than its sources (run make test)")
         for point in parse_points(data):
             source = Path(point["f"]).resolve()
+            if point["t"] == "user":
+                covers[(source, int(point["l"]))] += point["count"]
             if source not in design or point["t"] not in ("line", "branch"):
                 continue
             key = (source, int(point["l"]), point.get("n"), point["t"], point["o"])
@@ -198,6 +201,11 @@ def main():
         report.append(f"  unhit branches {source.relative_to(REPO)}: "
                       f"{' '.join(missed_branches[source])}")
 
+    unhit = [f"{source.relative_to(REPO)}:{line}" for (source, line), count
+             in sorted(covers.items()) if not count]
+    report.append(f"checker cover properties (not counted in the target): "
+                  f"{len(covers) - len(unhit)} of {len(covers)} hit"
+                  + (f"; not hit: {' '.join(unhit)}" if unhit else ""))
     ids, listed = plan_cover_ids()
     report.append("\ntest plan cover points")
     for cover_id in ids:

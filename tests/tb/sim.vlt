@@ -1,8 +1,10 @@
 `verilator_config
 // Simulation only. Every variable is readable from cocotb; only the bench's top (its
-// harness or a block's flat top, made writable by tests/run.py) and the variables below
-// are writable, so Verilator does not re-evaluate all combinational logic at every clock.
+// harness or a block's flat top, made writable by tests/run.py), the harness modules
+// (named tb_, also when one harness holds another) and the variables below are
+// writable, so the model does not re-evaluate all combinational logic at every clock.
 public_flat_rd -module "*" -var "*"
+public_flat_rw -module "tb_*" -var "*"
 // The benches preload the data RAM (it is not reset) by a deposit into its storage.
 public_flat_rw -module "ram_1r1w_flop" -var "storage"
 // The core benches raise run-control requests on dbg_if in an exact phase, in place of
