@@ -32,7 +32,8 @@ Harness
 2048 x 14 program memory (``ROM_SYNC_READ`` = 0: asynchronous read, 1: one
 clock of latency; both are run) and a glitch input XORed onto the receive
 line. Clock period 27.126 ns (36.864 MHz); UART at 115200 baud with
-``BAUD_DIV`` = 20 (bit = 320 clocks). Reachable inside the top: interfaces
+``BAUD_DIV`` = 20 (bit = 320 clocks), or at the bench's ``BAUD_DIV`` (see
+`Benches`_). Reachable inside the top: interfaces
 ``rx_bytes``, ``host_command``, ``response``, ``dbg``, ``core_fetch``,
 ``host_prog``, ``mmio_cpu``, ``mmio_host``, ``mmio_field``, and the units
 ``u_uart_rx``, ``u_frame_rx``, ``u_cmd_exec``, ``u_frame_tx``, ``u_uart_tx``,
@@ -109,16 +110,29 @@ bench                           level and parameters          checks
 ``core_control_banks2``         ``tb_overseer_seq``           halt, run, step, core reset in each phase; halt
                                                               on a skip; PCL racing a halt; faults
 ``top_commands``                ``tb_overseer_seq``           every command and NAK cause with state read back;
-                                BAUD_DIV 20                   retransmission; busy; reset in a frame; latency
-``top_commands_banks16_sync``   RAM_BANKS 16, synchronous     random command sequences; every legal LEN; halt
-                                ROM, BAUD_DIV 21              latency in all four phases
-``top_races``                   BAUD_DIV 21                   MMIO CPU/host/field races over every alignment;
+                                BAUD_DIV 4                    retransmission; busy; reset in a frame
+``top_halt_latency``            BAUD_DIV 20                   HALT frame latency (``test_halt_latency`` of
+                                                              ``test_commands``)
+``top_commands_banks16_sync``   RAM_BANKS 16, synchronous     random command sequences; every legal LEN
+                                ROM, BAUD_DIV 5
+``top_halt_banks16_sync``       RAM_BANKS 16, synchronous     halt latency in all four phases
+                                ROM, BAUD_DIV 21
+``top_races``                   BAUD_DIV 7                    MMIO CPU/host/field races over every alignment;
                                                               PCL and PCH writes racing a HALT frame
-``top_glitch_a``, ``b``         BAUD_DIV 20, ROM async and    500 glitched frames each (glitch target)
-                                synchronous
+``top_glitch_a`` .. ``d``       BAUD_DIV 20, ROM async (a,    250 glitched frames each on its own seed (glitch
+                                c) and synchronous (b, d)     target)
 ==============================  ============================  ====================================================
 
-``tests/run.py --list`` prints the set.
+``tests/run.py --list`` prints the set. The functional top-level benches
+run at a small legal ``BAUD_DIV`` (4 to 7), as their UART frames take most
+of the simulated time: 4 is a multiple of 4 as 20 is, 5 keeps the HALT frames
+meeting every phase as 21 does, and 7 is coprime with the 4-, 16- and
+20-clock CPU loops of the race sweeps as 21 is. The benches that measure a
+figure the specification states at a ``BAUD_DIV`` run at it: the glitch
+target and the halt latency at 20, the four-phase halt latency at 21. A bench
+can run part of a test module (``tests``) and leave the rest to another
+(``skip_tests``); the runner refuses a skipped test that no bench runs.
+Benches with the same top, sources and parameters share one build.
 
 Core tests against the ISA model
 --------------------------------
@@ -293,6 +307,60 @@ MMIO-1      each writer pair and all three on one register, every clock alignmen
 MMIO-2      read and write events for CPU and host, each register
 ==========  ==============================================================================
 
+Coverage
+========
+
+``make coverage`` (``scripts/coverage.py``) reports line and branch coverage
+of the design's RTL and the cover points above, from the data of the last
+``make test``: every bench is built with ``--coverage-line --coverage-user``
+and writes ``build/sim/<bench>/coverage.dat``; its cover-point lines are in
+``build/sim/<bench>/test.log``. The report is also written to
+``build/coverage/report.txt``.
+
+* Design files: every file of a bench's file lists except the checker lists
+  (a list whose name contains ``check``), so the checkers, the harnesses and
+  the benches are not counted, and a companion block's RTL is counted through
+  the lists its benches name. A file of a design list under ``rtl/`` that no
+  bench's lists name fails the target.
+* Merging: Verilator's points (file, line, column, type, kind) are summed
+  over all benches, whatever the instance or the parameters.
+* Lines: every source line that one of Verilator's line or branch points
+  covers: the line the point starts on (for an ``if``/``else`` pair, the
+  line of the ``if``) and the lines of its range; a line is hit when one
+  point that covers it has a count above zero. This is the line figure of ``verilator_coverage
+  --write-info`` (its ``DA`` records), merged over the benches.
+* Branches: every arm of a decision, that is every point except a line point
+  of kind ``block``: the points Verilator 5.052 types ``branch`` (both arms of
+  an ``if``, both arms of ``?:``) and its line points of kind ``if``,
+  ``else``, ``elsif`` and ``case`` (the arms of an if/else-if chain and each
+  case item).
+* ``verilator_coverage --write-info`` on 5.052 is not used for the branch
+  figure: its ``BRDA`` records are
+  written for every source line that more than one point covers (a ``block``
+  point and the ``if`` arm that starts on its line, for instance) and none
+  for the arms of an else-if chain, so its branch count is neither the
+  decisions nor their arms.
+* Exclusions: ``tests/coverage_exclusions.txt``, one a line with the file,
+  the line, the text the line must still hold and the reason; an exclusion
+  removes the points that begin on that line. A stale exclusion (text or
+  point gone) fails the target.
+* Target: 90 % of lines and 90 % of branches, for the whole design and for
+  each file (unit) that has points; a figure below it fails.
+* Cover points: ``tests/lib/cover.py`` gives each point of the table its bins.
+  A bin is marked where the harness observes the event after its check
+  against the model (FRM-1: each NAK received; CMD-1: each command ACKed,
+  halted or running; FRM-3: a retransmission answered from the stored
+  response; ISA-1: each instruction with d and each flag set or cleared by a
+  retired instruction; RUN-4: each fault code taken; IRQ-1 pins: each pin
+  edge of a lock-step run; RUN-3 boot strap: each strap after reset), the
+  others at the end of the directed test that checks the case, once its
+  checks have passed. Each bin is printed once per bench as ``COVER <id>
+  <bin> 1``. A point is hit when all its bins are; an unhit point fails the
+  target unless the known-issues list below names it as ``cover point <id>``.
+* The target fails on missing or stale data (a ``coverage.dat`` older than
+  its bench's sources), an unparsed data or cover line, and a cover point or
+  bin that the table and ``tests/lib/cover.py`` do not both name.
+
 Make targets
 ============
 
@@ -305,7 +373,12 @@ target         checks
                ``RAM_BANKS`` = 1; Verible format check (``--verify``) of every ``.sv`` file
 ``test``       ``tests/run.py``: builds and runs every registered bench on fixed seeds, echoes
                the ``FIGURE`` lines; fails on a failing test not listed in
-               ``tests/known_failures.txt``, a crashed or timed-out bench, or a bench with no test
+               ``tests/known_failures.txt``, a crashed or timed-out bench, a bench with no test,
+               or a test a bench lists that did not run; builds with coverage for ``coverage``
+               and prints wall and CPU seconds and simulated time per bench
+``coverage``   ``scripts/coverage.py`` on the data of the last ``test`` (`Coverage`_): 90 % of
+               lines and of branches of the design RTL, whole and per file; every cover point
+               hit or named as a known issue; fails on missing, stale or unparsed data
 ``elab``       Yosys ``read_slang`` of the synthesis file list (no checkers) at ``RAM_BANKS`` = 2
                and 16: ``hierarchy -check``, ``proc``, ``flatten``, ``check -assert`` (no undriven,
                multiply driven net or combinational loop), no latch cell, no memory cell (the RAM
@@ -313,13 +386,14 @@ target         checks
 =============  ===================================================================================
 
 CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
-elab``, aiming at ten minutes.
+elab coverage`` (``coverage`` after ``test``, whose data it reads), aiming at
+ten minutes for ``lint test elab``; the measured times are in the README.
 
 Known issues
 ============
 
 Each failing test listed in ``tests/known_failures.txt`` also appears here;
-today that file lists none (``make test`` passes all 20 benches, 158 tests).
+today that file lists none (``make test`` passes all 40 benches, 272 tests).
 
 .. list-table::
    :header-rows: 1
@@ -327,11 +401,45 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
 
    * - issue
      - reason
-   * - coverage target (90 % of lines and branches, the cover points above)
-       not measured; the cover points are named but not collected
-     - not built yet; ``cmd_exec`` has three branches that no top-level
-       stimulus can reach (unknown command in its execute state, a STEP the
-       core refuses, the state-case default), which will need exclusions
+   * - ``make coverage`` measured before the release 1.0 additions to the
+       sequencer (defined state after reset, parity, breakpoints, atomic
+       reads, payload ownership) were merged: design total 99.9 % of lines
+       (1726 of 1727) and 99.5 % of branches (736 of 740) over 31 files with
+       points, every file at 95.7 % or more, 12 exclusions; all 29 cover
+       points hit
+     - the figures and the exclusions' line numbers must be taken again on
+       the merged RTL; a stale exclusion fails the target
+   * - branches unhit and not excluded: ``pc_stack`` line 94 (the else arm of
+       the SP range check on a REG_WRITE), ``frame_tx`` line 100 (TX_SOF
+       without a byte to load), ``bridge_seq`` line 105 (a case arm),
+       ``safe_out_ctrl`` line 122 (an else arm)
+     - ``cmd_exec`` answers a REG_WRITE of SP above 8 with NakBadArgument, so
+       the host cannot reach the pc_stack arm; the frame_tx arm looks
+       unreachable by reading (no byte is pending when TX_SOF is entered) but
+       is not proved; the two companion-block arms are not analysed here
+   * - of the three ``cmd_exec`` branches once listed as unreachable, the
+       unknown command in the execute state and the state-case default are
+       excluded with the proof as reason; a STEP the core refuses has no
+       branch of its own in the current ``cmd_exec`` (both arms of the step
+       wait are hit)
+     - no test can reach the first two: the proofs are by reading the RTL
+       (frame_rx's verdict, the 16 named 4-bit states), not by a formal tool
+   * - most cover-point bins are marked at the end of the directed test that
+       checks the case, after its checks passed; only FRM-1, CMD-1, FRM-3,
+       ISA-1, RUN-4, the IRQ-1 pins and the RUN-3 boot straps are observed
+       where the harness checks the event
+     - the directed tests' own assertions carry the rest; a test that stops
+       checking its case would still mark its bin
+   * - ``icap_pkg``'s ``edge_selected`` case arms are excluded as not
+       measurable
+     - Verilator 5.052 never counts a case arm that is a ``return``
+       statement (a probe with the same case written with assignments counts
+       every arm); written with an assignment, the arms would be measured
+   * - ``make coverage`` checks that each bench's data is newer than its RTL
+       and harness sources, not than its Python tests or the simulation
+       control files
+     - a change to a test alone needs a new ``make test`` before
+       ``make coverage`` means anything
    * - formal target (SymbiYosys proofs of the key control properties)
      - not built yet
    * - mutation target (30 one-line RTL faults)
@@ -346,18 +454,22 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
        time limit in the antenna-repair re-route
      - the flow takes over an hour here; no finished route, final timing,
        router DRC report or gate-level simulation of the netlist yet
-   * - ``.ci/run`` on a clean clone took 14 min 13 s on this 8-core machine
-       (``make test`` is most of it), against the aim of ten minutes
-     - the top-level benches simulate about 1 ms of block time per second;
-       the two glitch benches (500 frames each) and ``top_commands`` take
-       10 to 12 minutes each
+   * - ``make lint test elab`` within ten minutes on this 8-core machine is
+       measured only while other jobs loaded it (load average 30 to 45):
+       ``make test`` 14 min 45 s with 4 jobs, of which 12 companion benches
+       had to be run again (3 min 53 s); ``make lint`` 7 s, ``make elab``
+       11 s. The 40 benches' CPU time adds up to 2,122 s (1,692 s of it the
+       27 simulator builds), about 4 min 30 s on 8 idle cores and 18 min on
+       2; the longest bench, build and run, takes 148 s
+     - an unloaded run was not possible here; the README gives the figures
+       and how they were taken
    * - at most one busy NAK can be owed; a further frame completing while one
        is owed is dropped without a response
      - documented limitation of ``cmd_exec``: it stores one busy SEQ
    * - through HALT frames, the halt request meets every core phase only at a
        ``BAUD_DIV`` that is not a multiple of 4; at 20 every frame meets Q2
      - UART beats and core phases are both locked to the clock; the
-       four-phase figure comes from ``top_commands_banks16_sync`` (BAUD_DIV
+       four-phase figure comes from ``top_halt_banks16_sync`` (BAUD_DIV
        21) and from ``core_control_banks2`` (requests on ``dbg``)
    * - checkers ignore the clock edge at simulation time 0
      - with random initial state Verilator can evaluate an edge at time 0

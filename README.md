@@ -34,9 +34,11 @@ its bound checker, and run by `make test` at unit and top level:
 
 The measured targets are printed by `make test` on lines marked `FIGURE`
 (clocks per instruction, halt latency, command latency, baud tolerance, glitch
-target). `make lint` and `make elab` are clean. Not built yet: the coverage,
-formal and mutation targets, and a signed-off layout; these and every other
-open point are in the known-issues list at the end of `doc/verification.rst`.
+target). `make lint` and `make elab` are clean. `make coverage` reports line
+and branch coverage of the design RTL and the test plan's cover points (its
+figures and limits are in the known-issues list of `doc/verification.rst`).
+Not built yet: the formal and mutation targets, and a signed-off layout;
+these and every other open point are in that known-issues list.
 
 ## Companion IP
 
@@ -141,7 +143,8 @@ Tests of the companion blocks, with models written from their chapters
   unlocked, a stalled program trips the watchdog, whose trip forces the safe
   state.
 
-Not yet: coverage, mutation and layout runs of the companion blocks. Their
+Not yet: mutation and layout runs of the companion blocks (`make coverage`
+counts their RTL through their benches). Their
 known issues are listed at the end of each block's chapter.
 
 ## Build and test
@@ -149,7 +152,7 @@ known issues are listed at the end of each block's chapter.
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11.
 The test command:
 
-    make lint test elab
+    make lint test elab coverage
 
 `.ci/run` runs it as CI does: it creates `build/venv`, installs the pinned
 Python packages of `tests/requirements.txt` there (cocotb 2.1.0,
@@ -161,9 +164,21 @@ one by one:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the sequencer and on each companion top, with and without checkers; Verible format check of every `.sv` file. Waivers, each with its reason, in `rtl/lint/verilator.vlt`, and one inline in `rtl/mmio_bridge/mmio_bridge.sv` (the MMIO pins it does not read). |
 | `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
+| `make coverage` | line and branch coverage of the design RTL (no checkers, harnesses or benches), merged over every bench of the last `make test`, whole and per file, and the test plan's cover points; fails below 90 %, on an unhit cover point not named in the known issues, and on missing, stale or unparsed data. Report in `build/coverage/report.txt`, exclusions with their reasons in `tests/coverage_exclusions.txt`. |
 | `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`); outside CI, see the known issues for its state. |
+
+CI time. Measured on this machine (8 cores) while a layout and other builds
+loaded it (load average 30 to 45), so the wall times are upper bounds:
+`make lint` 7 s, `make elab` 11 s, `make test` with 4 jobs 14 min 45 s, of
+which 12 companion benches had to be run again (3 min 53 s). `tests/run.py`
+prints each bench's wall and CPU seconds and simulated time (also in
+`build/sim/timings.txt`); the 40 benches take 2,122 CPU seconds in all (1,692
+of them the 27 simulator builds, benches with the same top and parameters
+share one), so about 4 min 30 s of `make test` on 8 idle cores and about
+18 min on 2; the longest bench (a glitch bench, build and run) takes 148 s.
+`.ci/run` adds the venv set-up and `make coverage` (seconds).
 
 ## Layout
 
