@@ -178,7 +178,7 @@ prints each bench's wall and CPU seconds and simulated time (also in
 of them the 27 simulator builds, benches with the same top and parameters
 share one), so about 4 min 30 s of `make test` on 8 idle cores and about
 18 min on 2; the longest bench (a glitch bench, build and run) takes 148 s.
-`.ci/run` adds the venv set-up and `make coverage` (seconds).
+`.ci/run` adds the venv set-up and `make coverage` (2 s).
 
 ## Layout
 
