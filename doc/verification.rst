@@ -436,36 +436,43 @@ and writes ``build/sim/<bench>/coverage.dat``; its cover-point lines are in
 * Lines: every source line that one of Verilator's line or branch points
   covers: the line the point starts on (for an ``if``/``else`` pair, the
   line of the ``if``) and the lines of its range; a line is hit when one
-  point that covers it has a count above zero. This is the line figure of ``verilator_coverage
-  --write-info`` (its ``DA`` records), merged over the benches.
+  point that covers it has a count above zero. This is the line figure of
+  ``verilator_coverage --write-info`` (its ``DA`` records), merged over the
+  benches.
 * Branches: every arm of a decision, that is every point except a line point
   of kind ``block``: the points Verilator 5.052 types ``branch`` (both arms of
   an ``if``, both arms of ``?:``) and its line points of kind ``if``,
   ``else``, ``elsif`` and ``case`` (the arms of an if/else-if chain and each
   case item).
 * ``verilator_coverage --write-info`` on 5.052 is not used for the branch
-  figure: its ``BRDA`` records are
-  written for every source line that more than one point covers (a ``block``
-  point and the ``if`` arm that starts on its line, for instance) and none
-  for the arms of an else-if chain, so its branch count is neither the
-  decisions nor their arms.
+  figure: its ``BRDA`` records are written for every source line that more
+  than one point covers (a ``block`` point and the ``if`` arm that starts on
+  its line, for instance) and none for the arms of an else-if chain, so its
+  branch count is neither the decisions nor their arms.
 * Exclusions: ``tests/coverage_exclusions.txt``, one a line with the file,
   the line, the text the line must still hold and the reason; an exclusion
   removes the points that begin on that line. A stale exclusion (text or
   point gone) fails the target.
 * Target: 90 % of lines and 90 % of branches, for the whole design and for
   each file (unit) that has points; a figure below it fails.
-* Cover points: ``tests/lib/cover.py`` gives each point of the table its bins.
-  A bin is marked where the harness observes the event after its check
+* Cover points: ``tests/lib/cover.py`` gives each point of the table its
+  bins. A bin is marked where the harness observes the event after its check
   against the model (FRM-1: each NAK received; CMD-1: each command ACKed,
   halted or running; FRM-3: a retransmission answered from the stored
   response; ISA-1: each instruction with d and each flag set or cleared by a
-  retired instruction; RUN-4: each fault code taken; IRQ-1 pins: each pin
-  edge of a lock-step run; RUN-3 boot strap: each strap after reset), the
-  others at the end of the directed test that checks the case, once its
-  checks have passed. Each bin is printed once per bench as ``COVER <id>
-  <bin> 1``. A point is hit when all its bins are; an unhit point fails the
-  target unless the known-issues list below names it as ``cover point <id>``.
+  retired instruction; RUN-4: each fault code taken, in the core benches'
+  lock step or read back on the fault pins at the top level; IRQ-1 pins:
+  each pin edge of a lock-step run; RUN-3 boot strap: each strap after
+  reset; HC-1: each halt cause a STATUS response carries), the others at the
+  end of the directed test that checks the case, once its checks have
+  passed. For the release additions' points, the bins are the RAM sizes
+  (INIT-1), the halt causes (HC-1), and otherwise the directed test of the
+  release benches that checks the point, by its name. Each bin is printed
+  once per bench as ``COVER <id> <bin> 1``. A point is hit when all its bins
+  are; an unhit point fails the target unless the known-issues list below
+  names it as ``cover point <id>``.
+* The checkers' own ``cover property`` statements are counted and listed
+  (hit or not) in the report, outside the target.
 * The target fails on missing or stale data (a ``coverage.dat`` older than
   its bench's sources), an unparsed data or cover line, and a cover point or
   bin that the table and ``tests/lib/cover.py`` do not both name.
@@ -511,32 +518,42 @@ bench (the first of the review rows at the end of the list).
 
    * - issue
      - reason
-   * - ``make coverage`` measured before the release 1.0 additions to the
-       sequencer (defined state after reset, parity, breakpoints, atomic
-       reads, payload ownership) were merged: design total 99.9 % of lines
-       (1726 of 1727) and 99.5 % of branches (736 of 740) over 31 files with
-       points, every file at 95.7 % or more, 12 exclusions; all 29 cover
-       points hit
-     - the figures and the exclusions' line numbers must be taken again on
-       the merged RTL; a stale exclusion fails the target
-   * - branches unhit and not excluded: ``pc_stack`` line 94 (the else arm of
-       the SP range check on a REG_WRITE), ``frame_tx`` line 100 (TX_SOF
+   * - ``make coverage`` on the RTL with the release 1.0 additions: design
+       total 99.9 % of lines (1808 of 1810) and 99.2 % of branches (756 of
+       762) over 32 files with points, every file at 95.7 % or more, 12
+       exclusions; all 48 cover points hit
+     - measured on one ``make test`` run in which one companion test failed
+       (next row); its bench's data are still counted
+   * - ``system_safe_out::watchdog_trip_forces_safe`` fails (the program
+       reads CAUSE 0x00, the model 0x04) since the release additions were
+       merged; it fails the same way on the integrated tree with its own
+       runner
+     - not analysed here; not in ``tests/known_failures.txt``, so
+       ``make test`` fails on it
+   * - branches unhit and not excluded: ``pc_stack`` line 135 (the else arm of
+       the SP range check on a REG_WRITE), ``frame_rx`` lines 245 and 279
+       (a payload byte dropped under the hold, answered busy; the checker's
+       ``c_held_busy`` cover is unhit too), ``frame_tx`` line 100 (TX_SOF
        without a byte to load), ``bridge_seq`` line 105 (a case arm),
        ``safe_out_ctrl`` line 122 (an else arm)
      - ``cmd_exec`` answers a REG_WRITE of SP above 8 with NakBadArgument, so
-       the host cannot reach the pc_stack arm; the frame_tx arm looks
-       unreachable by reading (no byte is pending when TX_SOF is entered) but
-       is not proved; the two companion-block arms are not analysed here
+       the host cannot reach the pc_stack arm; at every legal ``BAUD_DIV`` the
+       hold ends before the next payload byte can arrive (``release_payload``
+       measures it), so the frame_rx path needs a forced hold or a unit bench;
+       the frame_tx arm looks unreachable by reading (no byte is pending when
+       TX_SOF is entered) but is not proved; the two companion-block arms are
+       not analysed here
    * - of the three ``cmd_exec`` branches once listed as unreachable, the
        unknown command in the execute state and the state-case default are
        excluded with the proof as reason; a STEP the core refuses has no
        branch of its own in the current ``cmd_exec`` (both arms of the step
        wait are hit)
      - no test can reach the first two: the proofs are by reading the RTL
-       (frame_rx's verdict, the 16 named 4-bit states), not by a formal tool
+       (frame_rx's verdict; state_q holds only named states after reset), not
+       by a formal tool
    * - most cover-point bins are marked at the end of the directed test that
        checks the case, after its checks passed; only FRM-1, CMD-1, FRM-3,
-       ISA-1, RUN-4, the IRQ-1 pins and the RUN-3 boot straps are observed
+       ISA-1, RUN-4, HC-1, the IRQ-1 pins and the RUN-3 boot straps are observed
        where the harness checks the event
      - the directed tests' own assertions carry the rest; a test that stops
        checking its case would still mark its bin
@@ -565,12 +582,12 @@ bench (the first of the review rows at the end of the list).
      - the flow takes over an hour here; no finished route, final timing,
        router DRC report or gate-level simulation of the netlist yet
    * - ``make lint test elab`` within ten minutes on this 8-core machine is
-       measured only while other jobs loaded it (load average 30 to 45):
-       ``make test`` 14 min 45 s with 4 jobs, of which 12 companion benches
-       had to be run again (3 min 53 s); ``make lint`` 7 s, ``make elab``
-       11 s. The 40 benches' CPU time adds up to 2,122 s (1,692 s of it the
-       27 simulator builds), about 4 min 30 s on 8 idle cores and 18 min on
-       2; the longest bench, build and run, takes 148 s
+       measured only while other jobs loaded it (load average 35 to 48):
+       ``make test`` 24 min 51 s with 4 jobs, ``make lint`` 7 s, ``make
+       elab`` 11 s, ``make coverage`` 2 s. The 47 benches' CPU time adds up
+       to 3,014 s (2,304 s of it the 32 simulator builds), about 6 min 20 s
+       on 8 idle cores and 25 min on 2; the longest bench, build and run,
+       takes 184 s
      - an unloaded run was not possible here; the README gives the figures
        and how they were taken
    * - at most one busy NAK can be owed; a further frame completing while one

@@ -54,6 +54,27 @@ BINS = {
               if code != isa_model.FAULT_NONE],
     "MMIO-1": ["cpu_host", "host_field", "cpu_field", "all_three"],
     "MMIO-2": ["cpu_write", "cpu_read", "host_write", "host_read"],
+    # Release additions: a bin for each RAM size, each halt cause read by STATUS, and
+    # otherwise the directed test that checks the point.
+    "INIT-1": ["banks1", "banks2", "banks16"],
+    "INIT-2": ["test_first_fetch_after_initialization"],
+    "INIT-3": ["test_ram_and_stack_defined_after_reset"],
+    "PAR-1": ["test_each_reading_class_faults"],
+    "PAR-2": ["test_inversion_arm", "test_host_read_range_with_bad_byte"],
+    "PAR-3": ["test_overwrite_and_squashed_read"],
+    "PAR-4": ["test_host_read_range_with_bad_byte"],
+    "PAR-5": ["test_inversion_arm"],
+    "PAR-6": ["test_random_streams_over_bad_bytes"],
+    "BRK-1": ["test_breakpoint_in_a_loop"],
+    "BRK-2": ["test_breakpoints_around_a_skip"],
+    "BRK-3": ["test_breakpoint_on_the_interrupt_vector"],
+    "BRK-4": ["test_breakpoint_and_halt_frame_at_one_boundary"],
+    "BRK-5": ["test_breakpoint_on_a_faulting_instruction"],
+    "BRK-6": ["test_step_onto_and_off_a_breakpoint_and_both_on_one_address"],
+    "BRK-7": ["test_step_onto_and_off_a_breakpoint_and_both_on_one_address"],
+    "HC-1": [name for _, name in sorted(isa_model.HALT_CAUSE_NAMES.items())],
+    "ATOM-1": ["test_pc_pair_never_torn"],
+    "OWN-1": ["test_back_to_back_prog_writes"],
 }
 RUNNING_COMMANDS = _RUNNING_COMMANDS
 

@@ -9,6 +9,7 @@ from cocotb.triggers import Timer
 from model import frame_model as fm
 from release_env import BAUD_DIV, REG, load_source, set_pc, started_env, unmodelled_command
 from top_env import CLOCK_PS
+from lib import cover
 
 READS = 100
 LOOP = """
@@ -66,3 +67,4 @@ async def test_pc_pair_never_torn(dut):
     model.halted = True
     model.core.halt_cause = fm.HALT_CAUSE_HALT
     await env.check_state()
+    cover.hit("ATOM-1", "test_pc_pair_never_torn")

@@ -12,6 +12,7 @@ from model import frame_model as fm
 from release_env import (REG, expect_cause, load_source, poke, pulse_irq, set_breakpoints,
                          set_pc, started_env, status)
 from top_env import CLOCK_PS, now_ps
+from lib import cover
 
 BREAK0, BREAK1 = fm.HALT_CAUSE_BREAK0, fm.HALT_CAUSE_BREAK1
 HALT_LATENCY_LIMIT = 4  # clocks, dbg.halt_req to core_halted
@@ -39,6 +40,7 @@ async def test_breakpoint_in_a_loop(dut):
         await expect_cause(env, BREAK0)
     await env.command(fm.CmdHalt, expect=fm.StatusAck)
     await expect_cause(env, BREAK0)
+    cover.hit("BRK-1", "test_breakpoint_in_a_loop")
 
 
 @cocotb.test()
@@ -83,6 +85,7 @@ async def test_breakpoints_around_a_skip(dut):
     assert model.halted and model.core.pc == symbols["SKIPPED"]
     await env.check_state(stack=False)
     await expect_cause(env, BREAK0)
+    cover.hit("BRK-2", "test_breakpoints_around_a_skip")
 
 
 ISR_AND_MAIN = """
@@ -131,6 +134,7 @@ async def test_breakpoint_on_the_interrupt_vector(dut):
     await env.command(fm.CmdHalt, expect=fm.StatusAck)
     await env.check_state(stack=False)
     await expect_cause(env, fm.HALT_CAUSE_HALT)
+    cover.hit("BRK-3", "test_breakpoint_on_the_interrupt_vector")
 
 
 @cocotb.test()
@@ -161,6 +165,7 @@ async def test_breakpoint_on_a_faulting_instruction(dut):
     await env.command(fm.CmdRegRead, fm.reg_read_payload(REG(fm.DbgRegBp0L), 5),
                       expect=fm.StatusAck)
     await expect_cause(env, fm.HALT_CAUSE_RESET)
+    cover.hit("BRK-5", "test_breakpoint_on_a_faulting_instruction")
 
 
 @cocotb.test()
@@ -193,6 +198,8 @@ async def test_step_onto_and_off_a_breakpoint_and_both_on_one_address(dut):
     await expect_cause(env, BREAK1)
     await env.command(fm.CmdStep, expect=fm.StatusAck)
     await env.check_state()
+    for point in ("BRK-6", "BRK-7"):
+        cover.hit(point, "test_step_onto_and_off_a_breakpoint_and_both_on_one_address")
 
 
 # ---------------------------------------------------------------------------
@@ -274,3 +281,4 @@ async def test_breakpoint_and_halt_frame_at_one_boundary(dut):
             f"shift {shift}: (request clock, halted clock, PC) differ between trials: {outcomes}")
         phases.add(request_clock % 4)
     assert phases == {0, 1, 2, 3}, f"requests met phases {sorted(phase + 1 for phase in phases)}"
+    cover.hit("BRK-4", "test_breakpoint_and_halt_frame_at_one_boundary")

@@ -14,6 +14,7 @@ from model.assembler import BIT_OPS, BYTE_OPS
 from release_env import (RAM_BANKS, RAM_SIZE, REG, expect_cause, load_source, poke,
                          read_registers, set_pc, started_env)
 from random_program import generate  # on the path that release_env sets
+from lib import cover
 
 SFR_BANK = 16  # MOVLB value that maps the SFR file (INDF reaches RAM banks 0 and 1)
 INDF = fm.SfrIndf & 0xF
@@ -110,6 +111,7 @@ async def test_each_reading_class_faults(dut):
     await env.command(fm.CmdRun, expect=fm.NakCoreFaulted)
     await env.command(fm.CmdResetCore, expect=fm.StatusAck)
     await env.check_state()
+    cover.hit("PAR-1", "test_each_reading_class_faults")
 
 
 @cocotb.test()
@@ -147,6 +149,7 @@ async def test_overwrite_and_squashed_read(dut):
     await env.command(fm.CmdHalt, expect=fm.StatusAck)
     await env.check_state(stack=False)
     await env.command(fm.CmdRegRead, fm.reg_read_payload(0x32, 1), expect=fm.NakRamParity)
+    cover.hit("PAR-3", "test_overwrite_and_squashed_read")
 
 
 @cocotb.test()
@@ -172,6 +175,8 @@ async def test_host_read_range_with_bad_byte(dut):
     await env.check_state(registers=False)
     await env.command(fm.CmdHalt, expect=fm.StatusAck)
     await env.check_state()
+    cover.hit("PAR-2", "test_host_read_range_with_bad_byte")
+    cover.hit("PAR-4", "test_host_read_range_with_bad_byte")
 
 
 @cocotb.test()
@@ -226,6 +231,8 @@ async def test_inversion_arm(dut):
                       expect=fm.NakCoreRunning)
     await env.command(fm.CmdHalt, expect=fm.StatusAck)
     await env.check_state()
+    cover.hit("PAR-2", "test_inversion_arm")
+    cover.hit("PAR-5", "test_inversion_arm")
 
 
 @cocotb.test()
@@ -262,3 +269,4 @@ async def test_random_streams_over_bad_bytes(dut):
     dut._log.info("random streams over bad bytes: %d parity faults in %d streams, %d bad "
                   "bytes repaired by core writes", faults, RANDOM_STREAMS, repaired)
     assert 0 < faults < RANDOM_STREAMS, f"{faults} parity faults in {RANDOM_STREAMS} streams"
+    cover.hit("PAR-6", "test_random_streams_over_bad_bytes")

@@ -9,6 +9,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 from model import frame_model as fm
 from release_env import BAUD_DIV, started_env
+from lib import cover
 
 # Frame start to first payload byte: SOF, CMD, SEQ, LEN, 10 bits each, 16 ticks a bit.
 FIRST_PAYLOAD_CLOCKS = 4 * 10 * 16 * BAUD_DIV
@@ -78,3 +79,4 @@ async def test_back_to_back_prog_writes(dut):
                   "earliest %d clocks after a hand-over", len(lengths), max(lengths),
                   FIRST_PAYLOAD_CLOCKS)
     assert max(lengths) < FIRST_PAYLOAD_CLOCKS, f"payload_hold for {max(lengths)} clocks"
+    cover.hit("OWN-1", "test_back_to_back_prog_writes")

@@ -10,6 +10,7 @@ from model import frame_model as fm
 from model.isa_model import RAM_WORD_WIDTH, ram_word
 from release_env import (RAM_SIZE, REG, expect_cause, load_source, poke, read_registers,
                          started_env)
+from lib import cover
 
 # rst_n rises between two clock edges; the reset synchronizer releases the block reset at
 # the second rising edge after it, and clock 0 of the initialization follows that edge.
@@ -91,6 +92,8 @@ async def test_ram_and_stack_defined_after_reset(dut):
     await expect_cause(env, fm.HALT_CAUSE_BOOT)
     for address in addresses:
         await env.command(fm.CmdRegRead, fm.reg_read_payload(address, 1), expect=fm.StatusAck)
+    cover.hit("INIT-1", f"banks{RAM_SIZE // fm.RamBankRows}")
+    cover.hit("INIT-3", "test_ram_and_stack_defined_after_reset")
 
 
 @cocotb.test()
@@ -140,3 +143,4 @@ async def test_first_fetch_after_initialization(dut):
     await env.check_state()
     await expect_cause(env, fm.HALT_CAUSE_HALT)
     dut.boot_halt.value = 1
+    cover.hit("INIT-2", "test_first_fetch_after_initialization")

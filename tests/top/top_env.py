@@ -9,7 +9,7 @@ import cocotb
 from lib import cover
 from model import frame_model as fm
 from model.assembler import assemble_with_symbols
-from model.isa_model import RAM_WORD_WIDTH, ram_word
+from model.isa_model import FAULT_NAMES, HALT_CAUSE_NAMES, RAM_WORD_WIDTH, ram_word
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge, Timer, ValueChange
@@ -215,6 +215,8 @@ class TopEnv:
                 cover.hit("FRM-3", name)  # the stored response resent, not executed again
             elif state == "halted" or frame[1] in cover.RUNNING_COMMANDS:
                 cover.hit("CMD-1", f"{name}_{state}")
+            if frame[1] == fm.CmdStatus:
+                cover.hit("HC-1", HALT_CAUSE_NAMES[expected.payload[-1]])
         return actual
 
     # --- state read-back ------------------------------------------------------
@@ -261,6 +263,7 @@ class TopEnv:
             fault_pc = int(dut.u_top.dbg.fault_pc.value)
             assert fault_pc == model.core.fault_pc, (
                 f"fault PC {fault_pc:#05x}, model {model.core.fault_pc:#05x}")
+            cover.hit("RUN-4", FAULT_NAMES[model.core.fault_code])
 
     def check_observation_points(self):
         """The architectural registers of the halted core, straight from seq_core."""

@@ -170,15 +170,14 @@ one by one:
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`); outside CI, see the known issues for its state. |
 
 CI time. Measured on this machine (8 cores) while a layout and other builds
-loaded it (load average 30 to 45), so the wall times are upper bounds:
-`make lint` 7 s, `make elab` 11 s, `make test` with 4 jobs 14 min 45 s, of
-which 12 companion benches had to be run again (3 min 53 s). `tests/run.py`
-prints each bench's wall and CPU seconds and simulated time (also in
-`build/sim/timings.txt`); the 40 benches take 2,122 CPU seconds in all (1,692
-of them the 27 simulator builds, benches with the same top and parameters
-share one), so about 4 min 30 s of `make test` on 8 idle cores and about
-18 min on 2; the longest bench (a glitch bench, build and run) takes 148 s.
-`.ci/run` adds the venv set-up and `make coverage` (2 s).
+loaded it (load average 35 to 48), so the wall times are upper bounds:
+`make lint` 7 s, `make elab` 11 s, `make test` with 4 jobs 24 min 51 s,
+`make coverage` 2 s. `tests/run.py` prints each bench's wall and CPU seconds
+and simulated time (also in `build/sim/timings.txt`); the 47 benches take
+3,014 CPU seconds in all (2,304 of them the 32 simulator builds; benches with
+the same top and parameters share one), so about 6 min 20 s of `make test`
+on 8 idle cores and about 25 min on 2; the longest bench (build and run)
+takes 184 s. `.ci/run` adds the venv set-up.
 
 ## Layout
 
