@@ -39,6 +39,11 @@ sequencer's key control properties (the "Formal" section of
 `doc/verification.rst`) and the companion blocks' proofs. Not built yet: the
 coverage and mutation targets, and a signed-off layout; these and every other
 open point are in the known-issues list at the end of `doc/verification.rst`.
+target). `make lint` and `make elab` are clean. `make coverage` reports line
+and branch coverage of the design RTL and the test plan's cover points (its
+figures and limits are in the known-issues list of `doc/verification.rst`).
+Not built yet: the formal and mutation targets, and a signed-off layout;
+these and every other open point are in that known-issues list.
 
 ## Companion IP
 
@@ -194,7 +199,8 @@ RDATA, a watcher of a target port), and their programs share the bridge's
 read and write routines (`tests/cases/bridge_access.asm`) and the watchdog's
 (`tests/cases/wdt_routines.asm`) through the assembler's INCLUDE.
 
-Not yet: coverage, mutation and layout runs of the companion blocks. Their
+Not yet: mutation and layout runs of the companion blocks (`make coverage`
+counts their RTL through their benches). Their
 known issues are listed at the end of each block's chapter.
 
 ## Build and test
@@ -202,7 +208,7 @@ known issues are listed at the end of each block's chapter.
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with yices and ABC (for `make formal`), Python 3.11.
 The test command:
 
-    make lint test elab
+    make lint test elab coverage
 
 `.ci/run` runs it as CI does: it creates `build/venv`, installs the pinned
 Python packages of `tests/requirements.txt` there (cocotb 2.1.0,
@@ -216,8 +222,20 @@ one by one:
 | `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
 | `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory; and synthesizes the lockstep pair with both copies kept apart, printing their cell counts. |
 | `make formal` | every task of every `formal/**/*.sby` with SymbiYosys (k-induction or PDR), four at a time, one line each with its status and time; fails on any status but PASS and on a file without a prove task. Run by `.ci/run` after the command above. |
+| `make coverage` | line and branch coverage of the design RTL (no checkers, harnesses or benches), merged over every bench of the last `make test`, whole and per file, and the test plan's cover points; fails below 90 %, on an unhit cover point not named in the known issues, and on missing, stale or unparsed data. Report in `build/coverage/report.txt`, exclusions with their reasons in `tests/coverage_exclusions.txt`. |
+| `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`); outside CI, see the known issues for its state. |
+
+CI time. Measured on this machine (8 cores) while a layout and other builds
+loaded it (load average 35 to 48), so the wall times are upper bounds:
+`make lint` 7 s, `make elab` 11 s, `make test` with 4 jobs 24 min 51 s,
+`make coverage` 2 s. `tests/run.py` prints each bench's wall and CPU seconds
+and simulated time (also in `build/sim/timings.txt`); the 47 benches take
+3,014 CPU seconds in all (2,304 of them the 32 simulator builds; benches with
+the same top and parameters share one), so about 6 min 20 s of `make test`
+on 8 idle cores and about 25 min on 2; the longest bench (build and run)
+takes 184 s. `.ci/run` adds the venv set-up.
 
 ## Layout
 
