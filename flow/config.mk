@@ -14,7 +14,14 @@ export CORNERS = slow fast
 export SLOW_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib
 export FAST_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ff_n40C_1v95.lib
 
-export CORE_UTILIZATION = 35
+export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
 export HOLD_SLACK_MARGIN = 0.15
 export TNS_END_PERCENT = 100
+# Each post-route antenna iteration re-runs detailed route; diodes are
+# inserted after global route first, so two post-route passes suffice.
+export MAX_REPAIR_ANTENNAS_ITER_DRT = 2
+# One site of padding around each cell eases met1 pin access (detailed route
+# otherwise kept a few met1 shorts at dense ALU and register-file spots).
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
