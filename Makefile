@@ -9,6 +9,7 @@ JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
 .PHONY: all lint lint-verilator lint-slang lint-format format test elab pnr clean
+.PHONY: pnr-report
 
 all: lint test elab
 
@@ -39,11 +40,21 @@ elab:
 	yosys -q -l build/elab.log -c scripts/elab.tcl
 
 # Layout with the stock OpenROAD flow (outside the per-landing CI).
-pnr:
-	mkdir -p build/pnr
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
 	  WORK_HOME=$(CURDIR)/build/pnr OVERSEER_FLOW_DIR=$(CURDIR)/flow \
 	  OVERSEER_RTL_FILES="$$(scripts/filelist.sh $(RTL_LIST) | sed 's|^|$(CURDIR)/|' | tr '\n' ' ')"
+PNR_REPORTS := build/pnr/reports/sky130hd/overseer_seq/base
+
+pnr:
+	mkdir -p build/pnr
+	$(PNR_FLOW)
+	$(MAKE) pnr-report
+
+# Slack per corner and routed nets from the finished layout, then every target checked.
+pnr-report:
+	rm -f $(PNR_REPORTS)/6_corners.rpt
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/scripts/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners
+	$(PYTHON) scripts/pnr_report.py build/pnr
 
 clean:
 	rm -rf build

@@ -296,21 +296,26 @@ MMIO-2      read and write events for CPU and host, each register
 Make targets
 ============
 
-=============  ===================================================================================
-target         checks
-=============  ===================================================================================
-``lint``       Verilator ``--lint-only -Wall`` on ``overseer_seq_top`` with the waiver file
-               (every waiver with its reason), with the checkers at default parameters and
-               without them at ``RAM_BANKS`` = 16; ``slang -Werror`` with the checkers and at
-               ``RAM_BANKS`` = 1; Verible format check (``--verify``) of every ``.sv`` file
-``test``       ``tests/run.py``: builds and runs every registered bench on fixed seeds, echoes
-               the ``FIGURE`` lines; fails on a failing test not listed in
-               ``tests/known_failures.txt``, a crashed or timed-out bench, or a bench with no test
-``elab``       Yosys ``read_slang`` of the synthesis file list (no checkers) at ``RAM_BANKS`` = 2
-               and 16: ``hierarchy -check``, ``proc``, ``flatten``, ``check -assert`` (no undriven,
-               multiply driven net or combinational loop), no latch cell, no memory cell (the RAM
-               stays in flops)
-=============  ===================================================================================
+==============  ===================================================================================
+target          checks
+==============  ===================================================================================
+``lint``        Verilator ``--lint-only -Wall`` on ``overseer_seq_top`` with the waiver file
+                (every waiver with its reason), with the checkers at default parameters and
+                without them at ``RAM_BANKS`` = 16; ``slang -Werror`` with the checkers and at
+                ``RAM_BANKS`` = 1; Verible format check (``--verify``) of every ``.sv`` file
+``test``        ``tests/run.py``: builds and runs every registered bench on fixed seeds, echoes
+                the ``FIGURE`` lines; fails on a failing test not listed in
+                ``tests/known_failures.txt``, a crashed or timed-out bench, or a bench with no test
+``elab``        Yosys ``read_slang`` of the synthesis file list (no checkers) at ``RAM_BANKS`` = 2
+                and 16: ``hierarchy -check``, ``proc``, ``flatten``, ``check -assert`` (no undriven,
+                multiply driven net or combinational loop), no latch cell, no memory cell (the RAM
+                stays in flops)
+``pnr-report``  ``scripts/pnr_corners.tcl`` in the flow (worst setup and hold slack of each corner
+                with the extracted parasitics, routed signal nets) and ``scripts/pnr_report.py``
+                (cells, area, slack, nets, router DRC and antenna counts); fails on a missing
+                report, a section it cannot parse, negative slack, an unrouted net, a DRC or an
+                antenna violation; the last step of ``make pnr``
+==============  ===================================================================================
 
 CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
 elab``, aiming at ten minutes.

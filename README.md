@@ -57,7 +57,8 @@ one by one:
 | `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
 | `make elab` | Yosys reads the design as synthesis does (no checkers) at RAM_BANKS 2 and 16: no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
-| `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`); outside CI, see the known issues for its state. |
+| `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`), then `make pnr-report`; outside CI, see the known issues for its state. |
+| `make pnr-report` | reads the finished layout's reports: cells, area, worst setup and hold slack at the slow and fast corners, routed nets, router DRC and antenna counts; fails on a missing or unreadable report and on any missed target. |
 
 ## Layout
 
@@ -77,5 +78,6 @@ one by one:
 | `doc/` | the specification |
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
+| `scripts/pnr_corners.tcl`, `scripts/pnr_report.py` | per-corner slack and net count of the layout; the report reader of `make pnr-report` |
 | `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
 | `tests/tb/sim.vlt` | simulation-only Verilator control file (nets the core benches force) |
