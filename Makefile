@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
 .PHONY: all lint lint-verilator lint-slang lint-format format test elab pnr clean
-.PHONY: pnr-report
+.PHONY: pnr-report gls
 
 all: lint test elab
 
@@ -55,6 +55,13 @@ pnr-report:
 	rm -f $(PNR_REPORTS)/6_corners.rpt
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/scripts/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners
 	$(PYTHON) scripts/pnr_report.py build/pnr
+
+# One top-level test of the flow's synthesized netlist in Icarus with the kit's cell
+# models (outside CI); GLS_NETLIST=.../6_final.v runs the routed netlist instead.
+GLS_NETLIST ?= build/pnr/results/sky130hd/overseer_seq/base/1_2_yosys.v
+
+gls:
+	$(PYTHON) tests/gls/gls.py $(GLS_NETLIST)
 
 clean:
 	rm -rf build

@@ -315,10 +315,37 @@ target          checks
                 (cells, area, slack, nets, router DRC and antenna counts); fails on a missing
                 report, a section it cannot parse, negative slack, an unrouted net, a DRC or an
                 antenna violation; the last step of ``make pnr``
+``gls``         ``tests/gls/gls.py``: the flow's synthesized netlist (``GLS_NETLIST``, default
+                ``build/pnr/results/sky130hd/overseer_seq/base/1_2_yosys.v``) in Icarus with the
+                kit's cell models, running ``tests/gls/test_gls.py``; fails when the netlist or
+                the cell models are missing
 ==============  ===================================================================================
 
 CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
 elab``, aiming at ten minutes.
+
+Gate-level simulation
+=====================
+
+``make gls`` runs ``test_gate_level_session`` on the flow's synthesized
+netlist in Icarus, with the kit's ``primitives.v`` and cell models
+(``-DFUNCTIONAL -DUNIT_DELAY=#1``), inside the same harness
+``tb_overseer_seq`` at its defaults (the netlist is built at ``RAM_BANKS`` 2
+and ``BAUD_DIV`` 20; the runner adds these two parameters to the copy it
+compiles, since the harness passes them). Every flop and the program memory
+start at X; nothing is initialized. The test uses only pins:
+
+* in each of the 8 clocks after the reset pin rises, ``core_running``,
+  ``core_halted``, ``core_faulted``, ``fault_code``, ``uart_txd``, ``rom_re``,
+  ``rom_we``, ``field_wr_lost``, ``mmio_write_event``, ``mmio_read_event`` and
+  ``mmio_value`` must be 0 or 1 (no X or Z);
+* INFO, PROG_WRITE of ``tests/cases/gls_mmio.asm``, RUN, HALT and STATUS,
+  each response compared with the frame model; the two MMIO writes of the
+  program are checked on ``mmio_value`` and as one-clock pulses on
+  ``mmio_write_event``, and the status pins against the model.
+
+The data RAM is not visible in the netlist: the model takes unknown RAM as
+zero, which the program never reads.
 
 Known issues
 ============

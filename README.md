@@ -59,6 +59,7 @@ one by one:
 | `make format` | rewrites every `.sv` file in Verible's format. |
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`), then `make pnr-report`; outside CI, see the known issues for its state. |
 | `make pnr-report` | reads the finished layout's reports: cells, area, worst setup and hold slack at the slow and fast corners, routed nets, router DRC and antenna counts; fails on a missing or unreadable report and on any missed target. |
+| `make gls` | one top-level test of the flow's synthesized netlist (`build/pnr/.../1_2_yosys.v`, or `GLS_NETLIST=...`) in Icarus with the kit's cell models, from X: every control output known after reset, then INFO, PROG_WRITE, RUN, MMIO writes on the pins, HALT, STATUS against the frame model. Needs `$PDK_ROOT` and the netlist (`make pnr`, or its synthesis step); outside CI. |
 
 ## Layout
 
@@ -79,5 +80,6 @@ one by one:
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
 | `scripts/pnr_corners.tcl`, `scripts/pnr_report.py` | per-corner slack and net count of the layout; the report reader of `make pnr-report` |
+| `tests/gls/` | the gate-level runner and test of `make gls` |
 | `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
 | `tests/tb/sim.vlt` | simulation-only Verilator control file (nets the core benches force) |
