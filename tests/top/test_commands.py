@@ -229,6 +229,9 @@ async def test_step_and_run_program(dut):
         env.check_observation_points()
         if count == 6:
             assert model.core.pc == fm.IrqVector and model.core.int_en == 0
+            # In the interrupt service: STATUS and INFO report it in their state byte.
+            await env.command(fm.CmdStatus, expect=fm.StatusAck)
+            await env.command(fm.CmdInfo, expect=fm.StatusAck)
     await env.check_state(registers=False)
     await env.command(fm.CmdRun, expect=fm.StatusAck)
     await env.command(fm.CmdHalt, expect=fm.StatusAck)
