@@ -77,7 +77,8 @@ def main(work):
         print(f"nets       {routed} of {signal} signal nets routed, {signal - routed} unrouted")
         drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
         # The flow's last antenna check, after the router's repair.
-        antenna = last_number(logs / "5_2_route.log", r"\[INFO ANT-0002\] Found (\d+) net violations")
+        antenna = last_number(logs / "5_2_route.log",
+                              r"\[INFO ANT-0002\] Found (\d+) net violations")
         print(f"router     {drc} DRC violations, {antenna} nets with antenna violations")
     except (Unreadable, ValueError) as problem:
         print(f"pnr-report: {problem}")

@@ -8,7 +8,7 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[2]
-CELLS = Path(os.environ.get("PDK_ROOT", "/nonexistent")) / "sky130A/libs.ref/sky130_fd_sc_hd/verilog"
+CELLS = Path(os.environ.get("PDK_ROOT", "/nonexistent"), "sky130A/libs.ref/sky130_fd_sc_hd/verilog")
 
 
 def main(netlist):
