@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
 .PHONY: all lint lint-verilator lint-slang lint-format format test elab pnr clean
-.PHONY: pnr-report gls
+.PHONY: pnr-report gls mutants
 
 all: lint test elab
 
@@ -62,6 +62,12 @@ GLS_NETLIST ?= build/pnr/results/sky130hd/overseer_seq/base/1_2_yosys.v
 
 gls:
 	$(PYTHON) tests/gls/gls.py $(GLS_NETLIST)
+
+# Deliberate one-line RTL faults, each in a copy of the tree under build/mutants/.
+MUTANT_JOBS ?= 4
+
+mutants:
+	$(PYTHON) scripts/mutants.py --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf build

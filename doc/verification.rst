@@ -310,6 +310,10 @@ target          checks
                 and 16: ``hierarchy -check``, ``proc``, ``flatten``, ``check -assert`` (no undriven,
                 multiply driven net or combinational loop), no latch cell, no memory cell (the RAM
                 stays in flops)
+``mutants``     ``scripts/mutants.py``: the 30 deliberate faults below, each in its own copy of the
+                tree, run against its bench (``MUTANT_JOBS`` at a time, default 4); writes
+                ``doc/mutants.rst``; fails on a survivor that is neither proved equivalent nor
+                waived, on more than two waivers, and on a run that could not be judged
 ``pnr-report``  ``scripts/pnr_corners.tcl`` in the flow (worst setup and hold slack of each corner
                 with the extracted parasitics, routed signal nets) and ``scripts/pnr_report.py``
                 (cells, area, slack, nets, router DRC and antenna counts); fails on a missing
@@ -323,6 +327,43 @@ target          checks
 
 CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
 elab``, aiming at ten minutes.
+
+Mutation faults
+===============
+
+``make mutants`` (``scripts/mutants.py``, which also generates the table
+below) plants 30 one-line faults in the RTL, one at a time, each in
+a copy of the tree under ``build/mutants/<n>/``; the product is never
+modified.
+
+* Candidates: the statements of the design files of ``rtl/overseer_seq.f``
+  (a companion block adds its file list); not the package, the interfaces,
+  the checkers, declarations, comments, generate-time parameter checks,
+  observation points (``obs_*``) and lint sinks (``unused_*``). Assignments in
+  a reset branch are left out too: a wrong reset value of a register that is
+  written before it is read cannot be seen at the pins, and proving that
+  needs a sequential equivalence check per fault.
+* Classes: control (the decoder, run control, phase ring, interrupt control
+  and reset synchronizer; elsewhere conditions and assignments to
+  enables, strobes, states, counters and checks) and datapath (the ALU, the
+  CRC, the RAM and synchronizer wrappers; elsewhere data, addresses and
+  results). 15 lines are drawn from each by ``shuf`` with a keystream seeded
+  by 2026, so that after a change of the RTL the draw is made again the same
+  way.
+* One fault per line, picked from the operators that apply to it, seeded by
+  the line's own text: invert a condition, swap an operator (``==``/``!=``,
+  ``&&``/``||``, ``&``/``|``, ``+``/``-``, ``<``/``<=``, ...), change a
+  constant by one, drop a negation, stick the right-hand side at all-0 or
+  all-1, drop a term of a multi-line expression.
+* Each fault runs the shortest bench of its unit (unit benches for the UART,
+  CRC and MMIO units, core benches for the core, chosen tests of
+  ``top_commands`` for the host units and the top), after the same tests
+  passed on an unmodified copy. A fault is killed only when a test fails; an
+  assertion of a bound checker that stops the simulation counts. A build
+  error, a crash or a run past four times the clean run's time (plus one
+  minute) is not a kill and fails the target.
+
+.. include:: mutants.rst
 
 Gate-level simulation
 =====================
@@ -366,18 +407,38 @@ today that file lists none (``make test`` passes all 20 benches, 158 tests).
        core refuses, the state-case default), which will need exclusions
    * - formal target (SymbiYosys proofs of the key control properties)
      - not built yet
-   * - mutation target (30 one-line RTL faults)
-     - not built yet; single faults were only tried by hand on copies, for
-       ``uart_rx``, ``cmd_exec`` and the core checkers
+   * - ``make mutants`` was run on the RTL before the release 1.0 additions:
+       29 of the 30 faults killed, one waived (``rom_wdata`` outside the
+       write strobe); 27 min 54 s at ``MUTANT_JOBS`` = 4 on this 8-core
+       machine while other builds held its load at 25 to 50
+     - the draw is made again, from the same seed, once the additions land;
+       the ten-minute aim on 8 idle cores is not measured yet (the host
+       faults' top-level runs take most of the time)
+   * - the control/datapath split of the mutation candidates comes from file
+       and signal-name rules, not from a review of each line; a status bit
+       or a mux select can land in either class
+     - the rules are in ``scripts/mutants.py`` so that the draw can be made
+       again without a hand-made list
    * - layout: ``make pnr`` has not finished. Measured on the RTL of this
        release's first integration (before the interrupt-window,
        receiver-resume and ``cmd_exec`` clean-up changes): 11,970 cells;
        after global route, worst setup slack +10.57 ns at the slow corner
        (27.127 ns clock) and no setup or hold violation at either corner;
        detailed route reached 0 violations, then the run was stopped by its
-       time limit in the antenna-repair re-route
-     - the flow takes over an hour here; no finished route, final timing,
-       router DRC report or gate-level simulation of the netlist yet
+       time limit in the antenna-repair re-route. A second run, on the RTL
+       before the release 1.0 additions, was stopped by its time limit in
+       detailed route (eighth stubborn-tiles iteration, 3 violations left);
+       ``make pnr-report`` has no finished layout to read and fails on the
+       missing finish metrics
+     - the flow takes over an hour here; no finished route, final timing or
+       router DRC report yet
+   * - ``make gls`` passed on the synthesized netlist (``1_2_yosys.v``,
+       12,200 cells) of the RTL before the release 1.0 additions: every
+       control output known after reset, and the session against the frame
+       model (7.6 ms of block time in 464 s); it has not run on a routed
+       netlist (``6_final.v``)
+     - no layout has finished; the test is run again on the netlist of the
+       release RTL
    * - ``.ci/run`` on a clean clone took 14 min 13 s on this 8-core machine
        (``make test`` is most of it), against the aim of ten minutes
      - the top-level benches simulate about 1 ms of block time per second;

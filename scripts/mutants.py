@@ -1,0 +1,410 @@
+"""make mutants: deliberate one-line faults in copies of the tree, each run against its bench.
+
+Candidate lines are the statements of the design's RTL (file lists below; no packages,
+interfaces, checkers, declarations or comments), split into control and datapath. shuf draws
+the lines from a fixed seed, so the draw is re-made the same way after the RTL changes. Each
+fault goes into its own copy under build/mutants/<n>/; the product is never modified.
+"""
+
+import argparse
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+WORK = REPO / "build" / "mutants"
+TABLE = REPO / "doc" / "mutants.rst"
+SEED = 2026
+PER_CLASS = 15  # control and datapath
+FILE_LISTS = ["rtl/overseer_seq.f"]  # a companion block adds its design file list here
+SKIPPED_FILES = re.compile(r"^rtl/(pkg|if)/|_if\.sv$")  # packages and interfaces only
+
+# The shortest bench that exercises each unit: "bench" or "bench::test,test".
+FRAME_TESTS = "top_commands::test_worked_examples,test_every_command"
+BENCH_OF = {
+    "rtl/lib/sync_2ff.sv": "uart_rx",
+    "rtl/lib/reset_sync.sv": "core_control_banks2",
+    "rtl/lib/ram_1r1w_flop.sv": "core_isa_banks1",
+    "rtl/uart/baud_gen.sv": "uart_baud_div20",
+    "rtl/uart/uart_rx.sv": "uart_rx",
+    "rtl/uart/uart_tx.sv": "uart_tx",
+    "rtl/host/crc16.sv": "crc16",
+    "rtl/host/frame_rx.sv": "top_commands::test_worked_examples,test_nak_frame_checks,"
+                            "test_nak_framing_break_timeout,test_nak_timeout",
+    "rtl/host/cmd_exec.sv": "top_commands::test_worked_examples,test_every_command,"
+                            "test_step_and_run_program,test_nak_bad_argument,"
+                            "test_nak_core_running_and_faulted,test_nak_busy,test_retransmission",
+    "rtl/host/frame_tx.sv": FRAME_TESTS,
+    "rtl/host/prog_mem_port.sv": FRAME_TESTS,
+    "rtl/core/core_ports.sv": FRAME_TESTS,
+    "rtl/top/overseer_seq_top.sv": FRAME_TESTS,
+    "rtl/mmio/mmio_regs.sv": "mmio_regs",
+    "rtl/core/irq_ctrl.sv": "core_irq_banks1",
+    "rtl/core/run_ctrl.sv": "core_control_banks2",
+    "rtl/core/phase_gen.sv": "core_control_banks2",
+}
+CORE_BENCH = "core_isa_banks1"  # the other units of rtl/core/
+# Faults whose unit bench misses them, by file and old text: the sharper bench that runs.
+BENCH_OVERRIDE = {}
+# Survivors proved equivalent or waived, by (file, old text, new text): the reason.
+EQUIVALENT = {}
+WAIVED = {  # at most two
+    ("rtl/host/cmd_exec.sv", "prog_wdata_d = prog_wdata_q;", "prog_wdata_d = '1;"):
+        "changes rom_wdata only in clocks with rom_we low, where the specification's PROG_WRITE "
+        "timing leaves it undefined; every written word is still right",
+}
+
+CONTROL_FILES = ("decoder.sv", "run_ctrl.sv", "phase_gen.sv", "irq_ctrl.sv", "reset_sync.sv")
+DATAPATH_FILES = ("alu.sv", "crc16.sv", "ram_1r1w_flop.sv", "sync_2ff.sv")
+CONTROL_NAME = re.compile(r"fault|count|_left|index|idx|pending|busy|\bis_|_is_|has_|_ok\b"
+                          r"|_ok_[dq]\b|valid|ready|strobe|_req|clear|enable|_en\b|write_\w+$")
+DATA_NAME = re.compile(r"data|result|sum|operand|shift|crc|byte|payload|addr|pc|w_q|value|mask"
+                       r"|buf|seq|length|code|intreg|stack|register|storage|status|fsr|bank"
+                       r"|arg|word|insn|target|carry|zero|negative|overflow|decimal|bit\b")
+DECLARATION = re.compile(r"^\s*(module|endmodule|import|input|output|inout|logic|localparam|"
+                         r"parameter|typedef|genvar|for\b|always|end\b(?! else if)|endcase|begin|"
+                         r"default: ;|"
+                         r"\)|\.|\(\*|[\w:]+ \w+;|\w+\s*[,;]$|\$)")
+SWAP = {"==": "!=", "!=": "==", "&&": "||", "||": "&&", "&": "|", "|": "&", "^": "&",
+        "+": "-", "-": "+", "<": "<=", "<=": "<", ">": ">=", ">=": ">"}
+BINARY = re.compile(r"(?<= )(==|!=|&&|\|\||<=|>=|<|>|\+|-|&|\||\^)(?= )")
+LITERAL = re.compile(r"(\d+)'([bdh])([0-9a-fA-F_]+)|'([01])\b")
+
+
+def sh(command, **kwargs):
+    return subprocess.run(command, cwd=REPO, capture_output=True, text=True, check=True, **kwargs)
+
+
+def design_files():
+    files = []
+    for file_list in FILE_LISTS:
+        files += sh(["scripts/filelist.sh", file_list]).stdout.split()
+    return [path for path in files if not SKIPPED_FILES.search(path)]
+
+
+def enum_signals():
+    """Names declared with an enumerated type: a stuck value would need a cast."""
+    names = set()
+    for path in (REPO / "rtl").rglob("*.sv"):
+        names |= set(re.findall(r"^\s*\w+_e\s+(\w+)\s*;", path.read_text(), re.M))
+    return names
+
+
+ENUMS = enum_signals()
+
+
+def code_of(line):
+    return line.split("//")[0].rstrip()
+
+
+def depth0(text, start, end):
+    """True when text[start:end] lies outside every bracket and brace."""
+    depth = 0
+    for char in text[:start]:
+        depth += char in "[{"
+        depth -= char in "]}"
+    return depth == 0
+
+
+def region(code):
+    """(start, end) of the part of a statement a fault may change: an if condition, or the
+    right-hand side of an assignment; None for other lines."""
+    condition = re.match(r"^\s*(?:end\s+else\s+|else\s+)?if \(", code)
+    if condition:
+        return condition.end() - 1, code.rfind(")") + 1
+    assignment = re.search(r"(?<![<>=!])(<=|=)(?!=)\s", code)
+    if assignment and not code.lstrip().startswith(("case", "unique")):
+        return assignment.end(), len(code)
+    return None
+
+
+def mutations(code, continuation):
+    """Every fault of the operator set that applies to one line: (operator, new code)."""
+    found = []
+    span = (0, len(code)) if continuation else region(code)
+    if span is None:
+        return found
+    start, end = span
+    head = code[:start]
+    body = code[start:end]
+    tail = code[end:]
+    if re.match(r"^\s*(?:end\s+else\s+|else\s+)?if \(", code) \
+            and body.count("(") == body.count(")"):
+        found.append(("invert condition", f"{head}(!{body}){tail}"))
+    for match in BINARY.finditer(body):
+        if depth0(body, match.start(), match.end()):
+            new = body[:match.start()] + SWAP[match.group(1)] + body[match.end():]
+            found.append(("swap operator", head + new + tail))
+    for match in LITERAL.finditer(body):
+        if match.group(4):
+            new_literal = "'1" if match.group(4) == "0" else "'0"
+        else:
+            width, base, digits = int(match.group(1)), match.group(2), match.group(3)
+            value = int(digits.replace("_", ""), {"b": 2, "d": 10, "h": 16}[base])
+            new_value = (value + 1) % (1 << width) if width > 1 or value == 0 else 0
+            digit_format = {"b": "b", "d": "d", "h": "x"}[base]
+            new_literal = f"{width}'{base}{new_value:{digit_format}}"
+        found.append(("constant by one", head + body[:match.start()] + new_literal
+                      + body[match.end():] + tail))
+    for match in re.finditer(r"[!~](?!=)", body):
+        found.append(("drop negation", head + body[:match.start()] + body[match.end():]
+                      + tail))
+    statement = re.fullmatch(r"(.*?(?<![<>=!])(?:<=|=) )(.+);", code)
+    target = statement and re.search(r"(\w+)(\[[^=]*\])?\s*(<=|=) $", statement.group(1))
+    if statement and not continuation and not LITERAL.fullmatch(statement.group(2).strip()) \
+            and not (target and target.group(1) in ENUMS):
+        found.append(("stick", f"{statement.group(1)}'{random.Random(code).choice('01')};"))
+    if continuation and re.match(r"^\s*(\||&|\|\||&&) ", code) and not code.rstrip().endswith(";"):
+        found.append(("drop term", ""))
+    return [(operator, new) for operator, new in found if new != code]
+
+
+def candidates():
+    """(file, line number, text, class, continuation) of every line a fault may go on."""
+    result = []
+    for path in design_files():
+        lines = (REPO / path).read_text().splitlines()
+        name = Path(path).name
+        statement_lhs = None  # left-hand side of an assignment continued on the next lines
+        depth = 0
+        reset_depth = None  # block depth of the reset branch being read
+        for number, line in enumerate(lines, 1):
+            code = code_of(line)
+            line_depth = depth
+            depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+            if reset_depth is not None and min(depth, line_depth) <= reset_depth:
+                reset_depth = None
+            if re.match(r"^\s*if \(rst\b", code):
+                reset_depth = line_depth
+                in_reset = False
+            else:
+                in_reset = reset_depth is not None
+            continuation = statement_lhs is not None
+            if continuation:
+                lhs = statement_lhs
+                if code.endswith(";"):
+                    statement_lhs = None
+            else:
+                if not code.strip() or DECLARATION.match(code) or "begin : g_" in code:
+                    continue
+                if region(code) is None:
+                    continue
+                target = re.match(r"^\s*(?:assign\s+|[\w, ]+:\s+)?([\w.\[\]]+)", code)
+                lhs = target.group(1) if target else ""
+                if not re.match(r"^\s*(end\s+)?(else\s+)?if \(", code) and not code.endswith(";"):
+                    statement_lhs = lhs
+            # Observation points and lint sinks are not design logic.
+            # Reset values are not drawn (see the table's preamble).
+            if in_reset or re.match(r"(\w+\.)?(obs_|unused_)", lhs) \
+                    or not mutations(code, continuation):
+                continue
+            is_condition = re.match(r"^\s*(end\s+)?(else\s+)?if \(", code)
+            if name in CONTROL_FILES:
+                kind = "control"
+            elif name in DATAPATH_FILES:
+                kind = "datapath"
+            elif is_condition or CONTROL_NAME.search(lhs) or not DATA_NAME.search(lhs):
+                kind = "control"
+            else:
+                kind = "datapath"
+            result.append((path, number, line, kind, continuation))
+    return result
+
+
+def draw():
+    """The faults: PER_CLASS lines of each class by shuf from SEED, one fault per line."""
+    faults = []
+    every = candidates()
+    for kind in ("control", "datapath"):
+        keys = [f"{path}:{number}" for path, number, _, line_kind, _ in every if line_kind == kind]
+        drawn = subprocess.run(
+            # A keystream seeded by SEED, as the coreutils manual suggests: a periodic
+            # source such as the output of yes draws lines in clusters.
+            ["bash", "-c", f"shuf -n {PER_CLASS} --random-source=<(openssl enc -aes-256-ctr "
+                           f"-pass pass:{SEED} -nosalt </dev/zero 2>/dev/null)"],
+            input="\n".join(keys) + "\n", capture_output=True, text=True, check=True,
+        ).stdout.split()
+        for key in drawn:
+            path, number, line, _, continuation = next(
+                entry for entry in every if f"{entry[0]}:{entry[1]}" == key)
+            # The operator is chosen from the line's own text, so it does not move when
+            # other lines change.
+            options = mutations(code_of(line), continuation)
+            chooser = random.Random(f"{SEED}:{path}:{line.strip()}")
+            operator = chooser.choice(sorted({operator for operator, _ in options}))
+            new = chooser.choice([new for name, new in options if name == operator])
+            comment = line[len(code_of(line)):]
+            new_line = new + comment if new else ""
+            bench = BENCH_OVERRIDE.get((path, line.strip()), BENCH_OF.get(path))
+            if bench is None and path.startswith("rtl/core/"):
+                bench = CORE_BENCH
+            if bench is None:
+                sys.exit(f"mutants: no bench named for {path} in BENCH_OF")
+            faults.append(dict(path=path, number=number, kind=kind, operator=operator,
+                               old=line, new=new_line, bench=bench))
+    for index, fault in enumerate(faults, 1):
+        fault["index"] = index
+    return faults
+
+
+def make_copy(folder, fault=None):
+    if folder.exists():
+        shutil.rmtree(folder)
+    tracked = sh(["git", "ls-files", "--cached", "--others", "--exclude-standard"]).stdout
+    for relative in tracked.split("\n"):
+        if relative and (REPO / relative).is_file():
+            (folder / relative).parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(REPO / relative, folder / relative)
+    if fault:
+        target = folder / fault["path"]
+        lines = target.read_text().split("\n")
+        assert lines[fault["number"] - 1] == fault["old"], "the drawn line moved"
+        lines[fault["number"] - 1] = fault["new"]
+        target.write_text("\n".join(lines))
+
+
+def known_failures():
+    path = REPO / "tests" / "known_failures.txt"
+    return {line.split()[0] for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")}
+
+
+def run_bench(folder, spec, timeout_s):
+    """Run one bench, or some of its tests, in a copy: (verdict, note, seconds), the verdict
+    "pass", "fail", "build error", "time-out" or "crash"."""
+    bench, _, tests = spec.partition("::")
+    build = folder / "build" / "sim" / bench
+    environment = dict(os.environ)
+    environment.pop("COCOTB_TEST_FILTER", None)
+    if tests:
+        environment["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(tests.split(",")) + ")$"
+    started = time.monotonic()
+    try:
+        completed = subprocess.run(
+            [sys.executable, "tests/run.py", bench, "--jobs", "1"], cwd=folder, env=environment,
+            capture_output=True, text=True, timeout=timeout_s, check=False)
+    except subprocess.TimeoutExpired:
+        return "time-out", f"no verdict within {timeout_s} s", time.monotonic() - started
+    elapsed = time.monotonic() - started
+    results = build / "results.xml"
+    if results.is_file():
+        failed = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
+                  if case.find("failure") is not None or case.find("error") is not None]
+        failed = [name for name in failed if f"{bench}::{name}" not in known_failures()]
+        ran = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")]
+        if not ran or (tests and sorted(ran) != sorted(tests.split(","))):
+            return "crash", f"tests run: {ran}", elapsed
+        return ("fail", ", ".join(failed), elapsed) if failed else ("pass", "", elapsed)
+    log = (build / "test.log").read_text(errors="replace") if (build / "test.log").is_file() else ""
+    if not log:
+        return "build error", (completed.stdout + completed.stderr)[-300:], elapsed
+    if re.search(r"Assertion failed|%Error|\$stop|\$fatal", log):
+        return "fail", "a checker stopped the simulation", elapsed
+    return "crash", (completed.stdout + completed.stderr)[-300:], elapsed
+
+
+def judge(fault, outcome):
+    key = (fault["path"], fault["old"].strip(), fault["new"].strip())
+    verdict, note, _ = outcome
+    if verdict == "fail":
+        return "killed", note
+    if verdict == "pass":
+        if key in EQUIVALENT:
+            return "equivalent", EQUIVALENT[key]
+        if key in WAIVED:
+            return "waived", WAIVED[key]
+        return "SURVIVED", ""
+    return "UNJUDGED", f"{verdict}: {note}"
+
+
+def write_table(faults):
+    def cell(text):
+        return "``" + text.strip().replace("`", "'") + "``" if text.strip() else "(line removed)"
+
+    rows = [[str(fault["index"]), f"{fault['path'].removeprefix('rtl/')}:{fault['number']}",
+             fault["kind"], fault["operator"], cell(fault["old"]), cell(fault["new"]),
+             fault["bench"] + ("::" + fault["note"] if fault["result"] == "killed" and
+                               fault["note"] else ""),
+             fault["result"] + ("" if fault["result"] == "killed" else f" ({fault['note']})"
+                                if fault["note"] else "")] for fault in faults]
+    header = ["#", "file:line", "class", "operator", "old text", "new text",
+              "test that catches it", "result"]
+    killed = sum(fault["result"] == "killed" for fault in faults)
+    lines = [".. Generated by scripts/mutants.py (make mutants); do not edit by hand.", "",
+             "These are deliberate test faults. Each one was applied to its own copy of the",
+             "tree under ``build/mutants/``, never to the product RTL, and its bench was run",
+             f"there. Seed {SEED}, {PER_CLASS} control and {PER_CLASS} datapath lines;",
+             f"{killed} of {len(faults)} faults killed.", "",
+             ".. list-table:: Deliberate test faults and the tests that catch them",
+             "   :header-rows: 1", ""]
+    for row in [header] + rows:
+        lines.append(f"   * - {row[0]}")
+        lines += [f"     - {value}" for value in row[1:]]
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--list", action="store_true", help="print the draw, run nothing")
+    parser.add_argument("--timeout-factor", type=float, default=4.0,
+                        help="a fault's wall-clock limit, in times its bench's clean run")
+    args = parser.parse_args()
+    faults = draw()
+    if args.list:
+        for fault in faults:
+            print(f"{fault['index']:2d} {fault['kind']:8s} {fault['path']}:{fault['number']} "
+                  f"[{fault['operator']}] {fault['bench']}\n   - {fault['old'].strip()}\n"
+                  f"   + {fault['new'].strip()}")
+        return 0
+    # One clean run per bench, of every test a fault runs: the faults' tests must pass on
+    # the product, and its time sets their wall-clock limit.
+    clean_specs = {}
+    for fault in faults:
+        bench, _, tests = fault["bench"].partition("::")
+        wanted = clean_specs.setdefault(bench, set())
+        wanted |= set(tests.split(",")) if tests else {"*"}
+    clean_specs = {bench: bench if "*" in tests else f"{bench}::{','.join(sorted(tests))}"
+                   for bench, tests in clean_specs.items()}
+    make_copy(WORK / "clean")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        clean = dict(zip(clean_specs, pool.map(
+            lambda spec: run_bench(WORK / "clean", spec, 3600), clean_specs.values())))
+        broken = {bench: outcome for bench, outcome in clean.items() if outcome[0] != "pass"}
+        if broken:
+            for bench, outcome in broken.items():
+                print(f"clean run of {clean_specs[bench]}: {outcome[0]} {outcome[1]}")
+            return 1
+
+        def run_fault(fault):
+            folder = WORK / str(fault["index"])
+            make_copy(folder, fault)
+            limit = int(60 + args.timeout_factor * clean[fault["bench"].partition("::")[0]][2])
+            outcome = run_bench(folder, fault["bench"], limit)
+            fault["result"], fault["note"] = judge(fault, outcome)
+            print(f"mutant {fault['index']:2d} {fault['path']}:{fault['number']} "
+                  f"{fault['kind']:8s} {fault['operator']:16s} {fault['bench']:20s} "
+                  f"{fault['result']} {fault['note'][:60]} ({outcome[2]:.0f} s)", flush=True)
+            return fault
+
+        faults = list(pool.map(run_fault, faults))
+    write_table(faults)
+    survivors = [fault for fault in faults if fault["result"] == "SURVIVED"]
+    unjudged = [fault for fault in faults if fault["result"] == "UNJUDGED"]
+    waived = [fault for fault in faults if fault["result"] == "waived"]
+    killed = sum(fault["result"] == "killed" for fault in faults)
+    print(f"\n{killed} killed, {len(survivors)} survived, {len(waived)} waived, "
+          f"{sum(fault['result'] == 'equivalent' for fault in faults)} equivalent, "
+          f"{len(unjudged)} unjudged of {len(faults)}; table in {TABLE.relative_to(REPO)}")
+    return 1 if survivors or unjudged or len(waived) > 2 or len(WAIVED) > 2 else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -34,8 +34,10 @@ its bound checker, and run by `make test` at unit and top level:
 
 The measured targets are printed by `make test` on lines marked `FIGURE`
 (clocks per instruction, halt latency, command latency, baud tolerance, glitch
-target). `make lint` and `make elab` are clean. Not built yet: the coverage,
-formal and mutation targets, and a signed-off layout; these and every other
+target). `make lint` and `make elab` are clean. `make mutants` (30 deliberate
+faults in copies of the tree) and `make gls` (the synthesized netlist in
+Icarus) run; their results are in `doc/verification.rst`. Not built yet: the
+coverage and formal targets, and a signed-off layout; these and every other
 open point are in the known-issues list at the end of `doc/verification.rst`.
 
 ## Build and test
@@ -60,6 +62,7 @@ one by one:
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`), then `make pnr-report`; outside CI, see the known issues for its state. |
 | `make pnr-report` | reads the finished layout's reports: cells, area, worst setup and hold slack at the slow and fast corners, routed nets, router DRC and antenna counts; fails on a missing or unreadable report and on any missed target. |
 | `make gls` | one top-level test of the flow's synthesized netlist (`build/pnr/.../1_2_yosys.v`, or `GLS_NETLIST=...`) in Icarus with the kit's cell models, from X: every control output known after reset, then INFO, PROG_WRITE, RUN, MMIO writes on the pins, HALT, STATUS against the frame model. Needs `$PDK_ROOT` and the netlist (`make pnr`, or its synthesis step); outside CI. |
+| `make mutants` | 30 deliberate one-line RTL faults, each applied to a copy of the tree under `build/mutants/` and run against its bench (`MUTANT_JOBS`, default 4); writes the table `doc/mutants.rst`. |
 
 ## Layout
 
@@ -79,6 +82,7 @@ one by one:
 | `doc/` | the specification |
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
+| `scripts/mutants.py` | draws, applies and runs the deliberate faults of `make mutants`; generates `doc/mutants.rst` |
 | `scripts/pnr_corners.tcl`, `scripts/pnr_report.py` | per-corner slack and net count of the layout; the report reader of `make pnr-report` |
 | `tests/gls/` | the gate-level runner and test of `make gls` |
 | `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
