@@ -3,7 +3,23 @@ PYTHON ?= python3
 TOP := overseer_seq_top
 RTL_LIST := rtl/overseer_seq.f
 CHECK_LIST := rtl/overseer_seq_check.f
-SV_FILES := $(shell find rtl tests -name '*.sv' | sort)
+# Companion blocks: top, design list, checker list.
+WDT_TOP := overseer_wdt
+WDT_LIST := rtl/wdt/wdt.f
+WDT_CHECK_LIST := rtl/wdt/check.f
+SAFE_TOP := overseer_safe_out
+SAFE_LIST := rtl/safe_out/safe_out.f
+SAFE_CHECK_LIST := rtl/safe_out/check.f
+SAFE_SMALL := -GOUTPUTS=3 "-GSAFE_VALUE=3'b101"
+SAFE_ONE := -GOUTPUTS=1 "-GSAFE_VALUE=1'b1"
+BRIDGE_TOP := mmio_bridge
+BRIDGE_LIST := rtl/mmio_bridge/mmio_bridge.f
+BRIDGE_CHECK_LIST := rtl/mmio_bridge/check.f
+BRIDGE_SMALL := -GTARGETS=1 -GRETRY_LIMIT=0
+ICAP_TOP := overseer_icap
+ICAP_LIST := rtl/icap/icap.f
+ICAP_CHECK_LIST := rtl/icap/check.f
+SV_FILES := $(shell find rtl tests formal -name '*.sv' | sort)
 JOBS ?= $(shell nproc)
 
 export TMPDIR := /tmp
@@ -19,10 +35,32 @@ lint: lint-verilator lint-slang lint-format
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_LIST) -f $(CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_LIST) -GRAM_BANKS=16
+	verilator --lint-only -Wall --top-module $(WDT_TOP) -f $(WDT_LIST) -f $(WDT_CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(WDT_TOP) -f $(WDT_LIST)
+	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST)
+	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST) $(SAFE_SMALL)
+	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) $(SAFE_ONE)
+	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
+	verilator --lint-only -Wall --top-module $(ICAP_TOP) -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(ICAP_TOP) -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST) -GCHANNELS=1
+	verilator --lint-only -Wall --top-module $(ICAP_TOP) -f $(ICAP_LIST) -GCHANNELS=8
 
 lint-slang:
 	slang --top $(TOP) -Werror -f $(RTL_LIST) -f $(CHECK_LIST)
 	slang --top $(TOP) -Werror -f $(RTL_LIST) -GRAM_BANKS=1
+	slang --top $(WDT_TOP) -Werror -f $(WDT_LIST) -f $(WDT_CHECK_LIST)
+	slang --top $(WDT_TOP) -Werror -f $(WDT_LIST)
+	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST)
+	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST)
+	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST) $(SAFE_SMALL)
+	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) $(SAFE_ONE)
+	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
+	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
+	slang --top $(ICAP_TOP) -Werror -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST)
+	slang --top $(ICAP_TOP) -Werror -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST) -GCHANNELS=1
+	slang --top $(ICAP_TOP) -Werror -f $(ICAP_LIST) -GCHANNELS=8
 
 lint-format:
 	@status=0; for file in $(SV_FILES); do \
