@@ -37,10 +37,9 @@ class GateEnv(TopEnv):
                            CHECKED_CLOCKS)
 
     def sync_model_memories(self):
-        # Program memory starts X and the data RAM is not visible: the model keeps what it
-        # knows. The program below reads no RAM byte and no RAM byte is compared, so an
-        # unknown RAM is given to the ISA model as zeros.
-        self.model.ram = [0 if byte is None else byte for byte in self.model.ram]
+        # The harness's program memory starts X: the model keeps it unknown until PROG_WRITE.
+        # The RAM after the initialization is known to the model; the netlist's is not read.
+        pass
 
 
 @cocotb.test()
