@@ -494,8 +494,8 @@ start at X; nothing is initialized. The test uses only pins:
   program are checked on ``mmio_value`` and as one-clock pulses on
   ``mmio_write_event``, and the status pins against the model.
 
-The data RAM is not visible in the netlist: the model takes unknown RAM as
-zero, which the program never reads.
+The RAM, cleared by the initialization after reset, is known to the model;
+the netlist's RAM is not read directly.
 
 Known issues
 ============
@@ -524,6 +524,11 @@ bench (the first of the review rows at the end of the list).
      - the draw is made again, from the same seed, once the additions land;
        the ten-minute aim on 8 idle cores is not measured yet (the host
        faults' top-level runs take most of the time)
+   * - the mutation draw covers the sequencer's design files only; the
+       companion blocks' file lists are not in it yet
+     - each block's list and its unit benches are added to
+       ``scripts/mutants.py`` (``FILE_LISTS``, ``BENCH_OF``) before its
+       release
    * - the control/datapath split of the mutation candidates comes from file
        and signal-name rules, not from a review of each line; a status bit
        or a mux select can land in either class
@@ -542,13 +547,17 @@ bench (the first of the review rows at the end of the list).
        missing finish metrics
      - the flow takes over an hour here; no finished route, final timing or
        router DRC report yet
-   * - ``make gls`` passed on the synthesized netlist (``1_2_yosys.v``,
-       12,200 cells) of the RTL before the release 1.0 additions: every
-       control output known after reset, and the session against the frame
-       model (7.6 ms of block time in 464 s); it has not run on a routed
-       netlist (``6_final.v``)
-     - no layout has finished; the test is run again on the netlist of the
-       release RTL
+   * - ``make gls`` fails on the synthesized netlist of the release RTL
+       (with the additions): the control outputs are known after reset, but
+       the first INFO gets no response. In that netlist
+       ``u_uart_rx.vote_count_q[2]`` is still X 2,000 clocks after reset (its
+       D input X), although the RTL resets it and clears it on every tick in
+       idle. On the RTL before the additions (12,200 cells) the same test
+       passed (7.6 ms of block time in 464 s). Not run on a routed netlist
+       (``6_final.v``)
+     - not yet explained: an unreset path into the vote counter, or X
+       pessimism of the gate models where the RTL value does not depend on
+       the X; the receiver RTL did not change with the additions
    * - ``.ci/run`` on a clean clone took 14 min 13 s on this 8-core machine
        (``make test`` is most of it), against the aim of ten minutes
      - the top-level benches simulate about 1 ms of block time per second;
