@@ -555,9 +555,15 @@ bench (the first of the review rows at the end of the list).
        idle. On the RTL before the additions (12,200 cells) the same test
        passed (7.6 ms of block time in 464 s). Not run on a routed netlist
        (``6_final.v``)
-     - not yet explained: an unreset path into the vote counter, or X
-       pessimism of the gate models where the RTL value does not depend on
-       the X; the receiver RTL did not change with the additions
+     - X pessimism of the gate-level simulation, as read from the netlist:
+       synthesis folded the synchronous reset of that flop into its
+       next-state gates (``nor2``, ``a21oi``, ``o21ai``) so that in reset D is
+       0 for Q = 0 and for Q = 1, but only through reconvergent paths from Q
+       itself; the gate models then keep Q at X. Silicon is not affected.
+       The receiver RTL did not change with the additions; the synthesis of
+       the larger design mapped it differently. Not fixed yet (a netlist in
+       which every reset reaches D through a gate that the reset alone
+       decides, or a flow setting that keeps it so)
    * - ``.ci/run`` on a clean clone took 14 min 13 s on this 8-core machine
        (``make test`` is most of it), against the aim of ten minutes
      - the top-level benches simulate about 1 ms of block time per second;
