@@ -471,6 +471,11 @@ modified.
   assertion of a bound checker that stops the simulation counts. A build
   error, a crash or a run past four times the clean run's time (plus one
   minute) is not a kill and fails the target.
+* A survivor gets a sharper test or a bench that reaches it
+  (``BENCH_OVERRIDE``), or is listed as equivalent with its reason
+  (``EQUIVALENT``); a listed one is proved again by ``eqy`` on the whole top,
+  the clean copy against the faulty one, each time it survives. At most two
+  may be waived (``WAIVED``), each with its reason.
 
 .. include:: mutants.rst
 
@@ -517,13 +522,21 @@ bench (the first of the review rows at the end of the list).
        core refuses, the state-case default), which will need exclusions
    * - formal target (SymbiYosys proofs of the key control properties)
      - not built yet
-   * - ``make mutants`` was run on the RTL before the release 1.0 additions:
-       29 of the 30 faults killed, one waived (``rom_wdata`` outside the
-       write strobe); 27 min 54 s at ``MUTANT_JOBS`` = 4 on this 8-core
-       machine while other builds held its load at 25 to 50
-     - the draw is made again, from the same seed, once the additions land;
-       the ten-minute aim on 8 idle cores is not measured yet (the host
-       faults' top-level runs take most of the time)
+   * - ``make mutants`` fails on the release RTL (after ``git merge main``):
+       24 of 30 faults killed, 6 survived (table above, 30 min at
+       ``MUTANT_JOBS`` = 4 under a load of 25 to 50). Fault 15 (default arm
+       of the full class case) was proved equivalent by ``eqy`` run by hand;
+       fault 29 sticks ``StatusAck`` at 0, its own value; fault 17 (resume PC
+       after a skip ended by an interrupt) is killed by ``core_irq_banks1``
+       run by hand. ``scripts/mutants.py`` now lists 15 and 29 as equivalent
+       (proved again by ``eqy`` when they survive) and runs 17 on
+       ``core_irq_banks1``; the draw has not been re-run with these changes.
+       Open: fault 6 (a REG_READ of RAM not recorded as the last frame), 19
+       (the host's RAM write data not held), 23 (``frame_tx`` default arm;
+       ``eqy`` failed to prove it)
+     - fault 6 needs a test that resends a state-changing frame after a RAM
+       read; 19 and 23 need a sharper test or a sequential proof. On the RTL
+       before the additions the same harness gave 29 killed and 1 waived
    * - the mutation draw covers the sequencer's design files only; the
        companion blocks' file lists are not in it yet
      - each block's list and its unit benches are added to

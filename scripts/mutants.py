@@ -52,9 +52,17 @@ BENCH_OF = {
 }
 CORE_BENCH = "core_isa_banks1"  # the other units of rtl/core/
 # Faults whose unit bench misses them, by file and old text: the sharper bench that runs.
-BENCH_OVERRIDE = {}
+BENCH_OVERRIDE = {
+    # The skip-and-interrupt resume PC: only the interrupt bench ends a skip with an entry.
+    ("rtl/core/pc_stack.sv", "assign after_skipped_pc = next_pc + 1'b1;"): "core_irq_banks1",
+}
 # Survivors proved equivalent or waived, by (file, old text, new text): the reason.
-EQUIVALENT = {}
+EQUIVALENT = {  # each is proved again by eqy on the whole top when it survives
+    ("rtl/core/decoder.sv", "default: dec.undefined = 1'b1;", "default: dec.undefined = 1'b0;"):
+        "the default arm of a case that lists all four values of the 2-bit class",
+    ("rtl/host/cmd_exec.sv", "respond_status = StatusAck;", "respond_status = '0;"):
+        "StatusAck is 0: the same value",
+}
 WAIVED = {  # at most two
     ("rtl/host/cmd_exec.sv", "prog_wdata_d = prog_wdata_q;", "prog_wdata_d = '1;"):
         "changes rom_wdata only in clocks with rom_we low, where the specification's PROG_WRITE "
@@ -310,6 +318,21 @@ def run_bench(folder, spec, timeout_s):
     return "crash", (completed.stdout + completed.stderr)[-300:], elapsed
 
 
+def proved_equivalent(folder):
+    """eqy on overseer_seq_top, the clean copy against the faulty one."""
+    def design(root):
+        files = " ".join(str(root / path) for path in design_files())
+        return (f"read_slang {files} --top overseer_seq_top\n"
+                "prep -top overseer_seq_top\nmemory_map\n")
+    config = folder / "equivalence.eqy"
+    config.write_text(f"[gold]\n{design(WORK / 'clean')}\n[gate]\n{design(folder)}\n"
+                      "[strategy sat]\nuse sat\ndepth 5\n")
+    completed = subprocess.run(["eqy", "-f", str(config), "-d", str(folder / "eqy")],
+                               capture_output=True, text=True, check=False)
+    return completed.returncode == 0 and "Successfully proved designs equivalent" in (
+        completed.stdout + completed.stderr)
+
+
 def judge(fault, outcome):
     key = (fault["path"], fault["old"].strip(), fault["new"].strip())
     verdict, note, _ = outcome
@@ -317,7 +340,9 @@ def judge(fault, outcome):
         return "killed", note
     if verdict == "pass":
         if key in EQUIVALENT:
-            return "equivalent", EQUIVALENT[key]
+            if proved_equivalent(WORK / str(fault["index"])):
+                return "equivalent", f"proved by eqy: {EQUIVALENT[key]}"
+            return "SURVIVED", f"eqy did not prove it equivalent ({EQUIVALENT[key]})"
         if key in WAIVED:
             return "waived", WAIVED[key]
         return "SURVIVED", ""
