@@ -689,8 +689,7 @@ and writes ``build/sim/<bench>/coverage.dat``; its cover-point lines are in
 Make targets
 ============
 
-=============  ===================================================================================
-target         checks
+=============  ============================================================================target         checks
 =============  ===================================================================================
 ``lint``       Verilator ``--lint-only -Wall`` on ``overseer_seq_top`` with the waiver file
                (every waiver with its reason), with the checkers at default parameters and
@@ -711,11 +710,105 @@ target         checks
 ``formal``     SymbiYosys: every task of every ``formal/**/*.sby`` to PASS by k-induction or PDR,
                cover tasks included (`Formal`_)
 =============  ===================================================================================
+=======
+==============  ===================================================================================
+target          checks
+==============  ===================================================================================
+``lint``        Verilator ``--lint-only -Wall`` on ``overseer_seq_top`` with the waiver file
+                (every waiver with its reason), with the checkers at default parameters and
+                without them at ``RAM_BANKS`` = 16; ``slang -Werror`` with the checkers and at
+                ``RAM_BANKS`` = 1; Verible format check (``--verify``) of every ``.sv`` file
+``test``        ``tests/run.py``: builds and runs every registered bench on fixed seeds, echoes
+                the ``FIGURE`` lines; fails on a failing test not listed in
+                ``tests/known_failures.txt``, a crashed or timed-out bench, or a bench with no test
+``elab``        Yosys ``read_slang`` of the synthesis file list (no checkers) at ``RAM_BANKS`` = 2
+                and 16: ``hierarchy -check``, ``proc``, ``flatten``, ``check -assert`` (no undriven,
+                multiply driven net or combinational loop), no latch cell, no memory cell (the RAM
+                stays in flops)
+``mutants``     ``scripts/mutants.py``: the 30 deliberate faults below, each in its own copy of the
+                tree, run against its bench (``MUTANT_JOBS`` at a time, default 4); writes
+                ``doc/mutants.rst``; fails on a survivor that is neither proved equivalent nor
+                waived, on more than two waivers, and on a run that could not be judged
+``pnr-report``  ``scripts/pnr_corners.tcl`` in the flow (worst setup and hold slack of each corner
+                with the extracted parasitics, routed signal nets) and ``scripts/pnr_report.py``
+                (cells, area, slack, nets, router DRC and antenna counts); fails on a missing
+                report, a section it cannot parse, negative slack, an unrouted net, a DRC or an
+                antenna violation; the last step of ``make pnr``
+``gls``         ``tests/gls/gls.py``: the flow's synthesized netlist (``GLS_NETLIST``, default
+                ``build/pnr/results/sky130hd/overseer_seq/base/1_2_yosys.v``) in Icarus with the
+                kit's cell models, running ``tests/gls/test_gls.py``; fails when the netlist or
+                the cell models are missing
+==============  ===================================================================================
 
 CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
 elab coverage`` (``coverage`` after ``test``, whose data it reads), aiming at
 ten minutes for ``lint test elab``, then ``make formal``; the measured times
 are in the README.
+
+Mutation faults
+===============
+
+``make mutants`` (``scripts/mutants.py``, which also generates the table
+below) plants 30 one-line faults in the RTL, one at a time, each in
+a copy of the tree under ``build/mutants/<n>/``; the product is never
+modified.
+
+* Candidates: the statements of the design files of ``rtl/overseer_seq.f``
+  (a companion block adds its file list); not the package, the interfaces,
+  the checkers, declarations, comments, generate-time parameter checks,
+  observation points (``obs_*``) and lint sinks (``unused_*``). Assignments in
+  a reset branch are left out too: a wrong reset value of a register that is
+  written before it is read cannot be seen at the pins, and proving that
+  needs a sequential equivalence check per fault.
+* Classes: control (the decoder, run control, phase ring, interrupt control
+  and reset synchronizer; elsewhere conditions and assignments to
+  enables, strobes, states, counters and checks) and datapath (the ALU, the
+  CRC, the RAM and synchronizer wrappers; elsewhere data, addresses and
+  results). 15 lines are drawn from each by ``shuf`` with a keystream seeded
+  by 2026, so that after a change of the RTL the draw is made again the same
+  way.
+* One fault per line, picked from the operators that apply to it, seeded by
+  the line's own text: invert a condition, swap an operator (``==``/``!=``,
+  ``&&``/``||``, ``&``/``|``, ``+``/``-``, ``<``/``<=``, ...), change a
+  constant by one, drop a negation, stick the right-hand side at all-0 or
+  all-1, drop a term of a multi-line expression.
+* Each fault runs the shortest bench of its unit (unit benches for the UART,
+  CRC and MMIO units, core benches for the core, chosen tests of
+  ``top_commands`` for the host units and the top), after the same tests
+  passed on an unmodified copy. A fault is killed only when a test fails; an
+  assertion of a bound checker that stops the simulation counts. A build
+  error, a crash or a run past four times the clean run's time (plus one
+  minute) is not a kill and fails the target.
+* A survivor gets a sharper test or a bench that reaches it
+  (``BENCH_OVERRIDE``), or is listed as equivalent with its reason
+  (``EQUIVALENT``); a listed one is proved again by ``eqy`` on the whole top,
+  the clean copy against the faulty one, each time it survives. At most two
+  may be waived (``WAIVED``), each with its reason.
+
+.. include:: mutants.rst
+
+Gate-level simulation
+=====================
+
+``make gls`` runs ``test_gate_level_session`` on the flow's synthesized
+netlist in Icarus, with the kit's ``primitives.v`` and cell models
+(``-DFUNCTIONAL -DUNIT_DELAY=#1``), inside the same harness
+``tb_overseer_seq`` at its defaults (the netlist is built at ``RAM_BANKS`` 2
+and ``BAUD_DIV`` 20; the runner adds these two parameters to the copy it
+compiles, since the harness passes them). Every flop and the program memory
+start at X; nothing is initialized. The test uses only pins:
+
+* in each of the 8 clocks after the reset pin rises, ``core_running``,
+  ``core_halted``, ``core_faulted``, ``fault_code``, ``uart_txd``, ``rom_re``,
+  ``rom_we``, ``field_wr_lost``, ``mmio_write_event``, ``mmio_read_event`` and
+  ``mmio_value`` must be 0 or 1 (no X or Z);
+* INFO, PROG_WRITE of ``tests/cases/gls_mmio.asm``, RUN, HALT and STATUS,
+  each response compared with the frame model; the two MMIO writes of the
+  program are checked on ``mmio_value`` and as one-clock pulses on
+  ``mmio_write_event``, and the status pins against the model.
+
+The RAM, cleared by the initialization after reset, is known to the model;
+the netlist's RAM is not read directly.
 
 Known issues
 ============
@@ -786,6 +879,38 @@ today that file lists none.
    * - mutation target (30 one-line RTL faults)
      - not built yet; single faults were only tried by hand on copies, for
        ``uart_rx``, ``cmd_exec`` and the core checkers
+   * - coverage target (90 % of lines and branches, the cover points above)
+       not measured; the cover points are named but not collected
+     - not built yet; ``cmd_exec`` has three branches that no top-level
+       stimulus can reach (unknown command in its execute state, a STEP the
+       core refuses, the state-case default), which will need exclusions
+   * - formal target (SymbiYosys proofs of the key control properties)
+     - not built yet
+   * - ``make mutants`` fails on the release RTL (after ``git merge main``):
+       24 of 30 faults killed, 6 survived (table above, 30 min at
+       ``MUTANT_JOBS`` = 4 under a load of 25 to 50). Fault 15 (default arm
+       of the full class case) was proved equivalent by ``eqy`` run by hand;
+       fault 29 sticks ``StatusAck`` at 0, its own value; fault 17 (resume PC
+       after a skip ended by an interrupt) is killed by ``core_irq_banks1``
+       run by hand. ``scripts/mutants.py`` now lists 15 and 29 as equivalent
+       (proved again by ``eqy`` when they survive) and runs 17 on
+       ``core_irq_banks1``; the draw has not been re-run with these changes.
+       Open: fault 6 (a REG_READ of RAM not recorded as the last frame), 19
+       (the host's RAM write data not held), 23 (``frame_tx`` default arm;
+       ``eqy`` failed to prove it)
+     - fault 6 needs a test that resends a state-changing frame after a RAM
+       read; 19 and 23 need a sharper test or a sequential proof. On the RTL
+       before the additions the same harness gave 29 killed and 1 waived
+   * - the mutation draw covers the sequencer's design files only; the
+       companion blocks' file lists are not in it yet
+     - each block's list and its unit benches are added to
+       ``scripts/mutants.py`` (``FILE_LISTS``, ``BENCH_OF``) before its
+       release
+   * - the control/datapath split of the mutation candidates comes from file
+       and signal-name rules, not from a review of each line; a status bit
+       or a mux select can land in either class
+     - the rules are in ``scripts/mutants.py`` so that the draw can be made
+       again without a hand-made list
    * - layout: ``make pnr`` has not finished. Measured on the RTL of this
        release's first integration (before the interrupt-window,
        receiver-resume and ``cmd_exec`` clean-up changes): 11,970 cells;
@@ -804,6 +929,35 @@ today that file lists none.
        takes 184 s
      - an unloaded run was not possible here; the README gives the figures
        and how they were taken
+       time limit in the antenna-repair re-route. A second run, on the RTL
+       before the release 1.0 additions, was stopped by its time limit in
+       detailed route (eighth stubborn-tiles iteration, 3 violations left);
+       ``make pnr-report`` has no finished layout to read and fails on the
+       missing finish metrics
+     - the flow takes over an hour here; no finished route, final timing or
+       router DRC report yet
+   * - ``make gls`` fails on the synthesized netlist of the release RTL
+       (with the additions): the control outputs are known after reset, but
+       the first INFO gets no response. In that netlist
+       ``u_uart_rx.vote_count_q[2]`` is still X 2,000 clocks after reset (its
+       D input X), although the RTL resets it and clears it on every tick in
+       idle. On the RTL before the additions (12,200 cells) the same test
+       passed (7.6 ms of block time in 464 s). Not run on a routed netlist
+       (``6_final.v``)
+     - X pessimism of the gate-level simulation, as read from the netlist:
+       synthesis folded the synchronous reset of that flop into its
+       next-state gates (``nor2``, ``a21oi``, ``o21ai``) so that in reset D is
+       0 for Q = 0 and for Q = 1, but only through reconvergent paths from Q
+       itself; the gate models then keep Q at X. Silicon is not affected.
+       The receiver RTL did not change with the additions; the synthesis of
+       the larger design mapped it differently. Not fixed yet (a netlist in
+       which every reset reaches D through a gate that the reset alone
+       decides, or a flow setting that keeps it so)
+   * - ``.ci/run`` on a clean clone took 14 min 13 s on this 8-core machine
+       (``make test`` is most of it), against the aim of ten minutes
+     - the top-level benches simulate about 1 ms of block time per second;
+       the two glitch benches (500 frames each) and ``top_commands`` take
+       10 to 12 minutes each
    * - at most one busy NAK can be owed; a further frame completing while one
        is owed is dropped without a response
      - documented limitation of ``cmd_exec``: it stores one busy SEQ

@@ -38,6 +38,10 @@ target). `make lint` and `make elab` are clean. `make formal` proves the
 sequencer's key control properties (the "Formal" section of
 `doc/verification.rst`) and the companion blocks' proofs. Not built yet: the
 coverage and mutation targets, and a signed-off layout; these and every other
+target). `make lint` and `make elab` are clean. `make mutants` (30 deliberate
+faults in copies of the tree) and `make gls` (the synthesized netlist in
+Icarus) run; their results are in `doc/verification.rst`. Not built yet: the
+coverage and formal targets, and a signed-off layout; these and every other
 open point are in the known-issues list at the end of `doc/verification.rst`.
 target). `make lint` and `make elab` are clean. `make coverage` reports line
 and branch coverage of the design RTL and the test plan's cover points (its
@@ -225,7 +229,10 @@ one by one:
 | `make coverage` | line and branch coverage of the design RTL (no checkers, harnesses or benches), merged over every bench of the last `make test`, whole and per file, and the test plan's cover points; fails below 90 %, on an unhit cover point not named in the known issues, and on missing, stale or unparsed data. Report in `build/coverage/report.txt`, exclusions with their reasons in `tests/coverage_exclusions.txt`. |
 | `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
-| `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`); outside CI, see the known issues for its state. |
+| `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`), then `make pnr-report`; outside CI, see the known issues for its state. |
+| `make pnr-report` | reads the finished layout's reports: cells, area, worst setup and hold slack at the slow and fast corners, routed nets, router DRC and antenna counts; fails on a missing or unreadable report and on any missed target. |
+| `make gls` | one top-level test of the flow's synthesized netlist (`build/pnr/.../1_2_yosys.v`, or `GLS_NETLIST=...`) in Icarus with the kit's cell models, from X: every control output known after reset, then INFO, PROG_WRITE, RUN, MMIO writes on the pins, HALT, STATUS against the frame model. Needs `$PDK_ROOT` and the netlist (`make pnr`, or its synthesis step); outside CI. |
+| `make mutants` | 30 deliberate one-line RTL faults, each applied to a copy of the tree under `build/mutants/` and run against its bench (`MUTANT_JOBS`, default 4); writes the table `doc/mutants.rst`. |
 
 CI time. Measured on this machine (8 cores) while a layout and other builds
 loaded it (load average 35 to 48), so the wall times are upper bounds:
@@ -262,5 +269,8 @@ takes 184 s. `.ci/run` adds the venv set-up.
 | `scripts/formal.sh` | runs the proofs for `make formal` |
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
+| `scripts/mutants.py` | draws, applies and runs the deliberate faults of `make mutants`; generates `doc/mutants.rst` |
+| `scripts/pnr_corners.tcl`, `scripts/pnr_report.py` | per-corner slack and net count of the layout; the report reader of `make pnr-report` |
+| `tests/gls/` | the gate-level runner and test of `make gls` |
 | `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
 | `tests/tb/sim.vlt` | simulation-only Verilator control file (nets the core benches force) |
