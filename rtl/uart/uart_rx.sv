@@ -89,7 +89,7 @@ module uart_rx
   logic      [SampleIdxWidth-1:0] sample_idx_q;  // index of the next tick's sample
   logic      [SampleIdxWidth-1:0] sample_idx_d;
   logic      [VoteCountWidth-1:0] vote_count_q;  // high samples so far in the window
-  logic      [VoteCountWidth-1:0] vote_count_d;
+  logic      [VoteCountWidth-1:0] vote_count_tick;  // its value after this tick
   logic      [DataCountWidth-1:0] data_count_q;
   logic      [DataCountWidth-1:0] data_count_d;
   logic      [      DataBits-1:0] shift_q;
@@ -126,7 +126,6 @@ module uart_rx
   always_comb begin
     state_d            = state_q;
     sample_idx_d       = sample_idx_q;
-    vote_count_d       = vote_count_q;
     data_count_d       = data_count_q;
     shift_d            = shift_q;
     high_run_d         = high_run_q;
@@ -139,15 +138,9 @@ module uart_rx
       sample_idx_d  = sample_idx_q + 1'b1;
       high_run_d    = '0;
       prev_sample_d = line_sync;
-      if (vote_decide) begin
-        vote_count_d = '0;
-      end else if (in_window) begin
-        vote_count_d = vote_count_with_sample;
-      end
       unique case (state_q)
         RX_IDLE: begin
           // The stop tail counts on to sample 15, then the index parks at 0.
-          vote_count_d = '0;
           if (falling_edge) begin
             state_d      = RX_START;
             sample_idx_d = SampleAfterEdge;
@@ -163,7 +156,6 @@ module uart_rx
           end
           if (start_restart) begin
             sample_idx_d = SampleAfterEdge;
-            vote_count_d = '0;
           end else if (vote_decide && vote_high) begin
             // False start: quiet again at once, no stop tail. The start was
             // voted high, so hunting resumes as after a stop bit.
@@ -204,7 +196,6 @@ module uart_rx
         end
         RX_REARM: begin
           // sample_idx counts the run of consecutive high samples here.
-          vote_count_d = '0;
           if (!line_sync) begin
             sample_idx_d = '0;
           end else if (sample_idx_q == RearmRunLast) begin
@@ -220,6 +211,31 @@ module uart_rx
     end
   end
 
+  // The vote count outside the window holds; it restarts at each vote, in
+  // idle and re-arming, and with the sample index on a restarted start.
+  always_comb begin
+    if (vote_decide || (state_q == RX_IDLE) || (state_q == RX_REARM) ||
+        ((state_q == RX_START) && start_restart)) begin
+      vote_count_tick = '0;
+    end else if (in_window) begin
+      vote_count_tick = vote_count_with_sample;
+    end else begin
+      vote_count_tick = vote_count_q;
+    end
+  end
+
+  // Reset in front of D: the count is loaded on every tick and in reset, so
+  // synthesis maps it to an enable flop that the reset enables and loads
+  // with 0. Written as a reset over a tick enable, it became a plain flop on
+  // sky130hd (no flop with a synchronous reset), the hold a path from Q that
+  // the reset reached only through reconverging gates, and the gate-level
+  // simulation kept a bit at X after reset. Same function.
+  always_ff @(posedge clk) begin
+    if (rst || baud.tick) begin
+      vote_count_q <= rst ? '0 : vote_count_tick;
+    end
+  end
+
   assign line_active_d = (state_d != RX_IDLE) || (sample_idx_d != SampleParked);
 
   // prev_sample resets low: out of reset a start needs a tick that has seen
@@ -230,7 +246,6 @@ module uart_rx
     if (rst) begin
       state_q       <= RX_IDLE;
       sample_idx_q  <= '0;
-      vote_count_q  <= '0;
       data_count_q  <= '0;
       shift_q       <= '0;
       high_run_q    <= '0;
@@ -239,7 +254,6 @@ module uart_rx
     end else begin
       state_q       <= state_d;
       sample_idx_q  <= sample_idx_d;
-      vote_count_q  <= vote_count_d;
       data_count_q  <= data_count_d;
       shift_q       <= shift_d;
       high_run_q    <= high_run_d;
