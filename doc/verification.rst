@@ -736,8 +736,10 @@ target          checks
                 antenna violation; the last step of ``make pnr``
 ``gls``         ``tests/gls/gls.py``: the flow's synthesized netlist (``GLS_NETLIST``, default
                 ``build/pnr/results/sky130hd/overseer_seq/base/1_2_yosys.v``) in Icarus with the
-                kit's cell models, running ``tests/gls/test_gls.py``; fails when the netlist or
-                the cell models are missing
+                kit's cell models, running ``tests/gls/test_gls.py`` beside a flop probe
+                generated from the netlist; fails when the netlist or the cell models are
+                missing, when the probe finds no flops, and on any flop still unknown after
+                reset
 ==============  ===================================================================================
 
 CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
@@ -796,7 +798,13 @@ netlist in Icarus, with the kit's ``primitives.v`` and cell models
 ``tb_overseer_seq`` at its defaults (the netlist is built at ``RAM_BANKS`` 2
 and ``BAUD_DIV`` 20; the runner adds these two parameters to the copy it
 compiles, since the harness passes them). Every flop and the program memory
-start at X; nothing is initialized. The test uses only pins:
+start at X; nothing is initialized. The runner generates, from the netlist, a
+second simulation root that reads the Q pin of every flop cell: 8 clocks
+after the reset pin rises every flop must be 0 or 1, the data RAM's 266
+clocks after it (once the initialization has cleared its 256 words), except
+the data registers that the RTL leaves without reset (the request payload in
+``frame_rx``, the response buffer in ``cmd_exec``); one unknown flop stops the
+run with its name. The test itself uses only pins:
 
 * in each of the 8 clocks after the reset pin rises, ``core_running``,
   ``core_halted``, ``core_faulted``, ``fault_code``, ``uart_txd``, ``rom_re``,
@@ -919,7 +927,7 @@ today that file lists none.
        detailed route reached 0 violations, then the run was stopped by its
        time limit in the antenna-repair re-route
      - the flow takes over an hour here; no finished route, final timing,
-       router DRC report or gate-level simulation of the netlist yet
+       router DRC report or gate-level simulation of a routed netlist yet
    * - ``make lint test elab`` within ten minutes on this 8-core machine is
        measured only while other jobs loaded it (load average 35 to 48):
        ``make test`` 24 min 51 s with 4 jobs, ``make lint`` 7 s, ``make
@@ -936,23 +944,40 @@ today that file lists none.
        missing finish metrics
      - the flow takes over an hour here; no finished route, final timing or
        router DRC report yet
-   * - ``make gls`` fails on the synthesized netlist of the release RTL
-       (with the additions): the control outputs are known after reset, but
-       the first INFO gets no response. In that netlist
-       ``u_uart_rx.vote_count_q[2]`` is still X 2,000 clocks after reset (its
-       D input X), although the RTL resets it and clears it on every tick in
-       idle. On the RTL before the additions (12,200 cells) the same test
-       passed (7.6 ms of block time in 464 s). Not run on a routed netlist
-       (``6_final.v``)
-     - X pessimism of the gate-level simulation, as read from the netlist:
-       synthesis folded the synchronous reset of that flop into its
-       next-state gates (``nor2``, ``a21oi``, ``o21ai``) so that in reset D is
-       0 for Q = 0 and for Q = 1, but only through reconvergent paths from Q
-       itself; the gate models then keep Q at X. Silicon is not affected.
-       The receiver RTL did not change with the additions; the synthesis of
-       the larger design mapped it differently. Not fixed yet (a netlist in
-       which every reset reaches D through a gate that the reset alone
-       decides, or a flow setting that keeps it so)
+   * - ``make gls`` passes on the flow's synthesized netlist of the release
+       RTL (15,313 cells, synthesis step only): 3,168 flops known after reset,
+       then INFO, PROG_WRITE, RUN, the MMIO writes, HALT and STATUS; 7.7 ms of
+       block time in 165 s. Not run on a routed netlist (``6_final.v``)
+     - before the ``uart_rx`` change below, the same netlist step gave 15,416
+       cells in which ``u_uart_rx.vote_count_q[2]`` stayed X after reset, and
+       the first INFO got no response; the flop probe of ``make gls`` stops
+       that netlist 8 clocks after reset, naming the flop
+   * - the X after reset came from the mapping of a reset over an enable:
+       sky130hd has no flop with a synchronous reset, so synthesis drops the
+       enable into a hold path from Q and then the reset into the next-state
+       gates; for ``vote_count_q[2]`` these gates give 0 in reset for Q = 0
+       and for Q = 1 only through reconverging paths from Q, and the cell
+       models kept Q at X (silicon would load 0). ``uart_rx`` now loads the
+       vote count on each tick or in reset with the reset value in front of D,
+       which maps to an enable flop whose enable the reset sets. Old
+       receiver against new, on the whole top: yosys ``equiv_make``,
+       ``equiv_simple -seq 5`` proved all 7,310 matched signals equivalent
+       (``equiv_status -assert``); ``eqy`` with its SAT strategy proved 3,258
+       of 3,259 partitions and left ``vote_count_q`` undecided (the induction
+       did not close in 5 steps). The ``uart_rx``, ``uart_rx_glitch`` and
+       ``top_commands`` benches pass
+     - the other 752 flops with a reset over an enable are still mapped that
+       way (plain flops, the hold in the next-state gates). In both netlists
+       a three-valued evaluation of the next-state gates of every flop with a
+       synchronous reset, from the cell functions with the reset at 1 and
+       every other input and every flop at X, run by hand, found no other
+       flop whose reset value the reset alone does not decide; but a later
+       synthesis can map one differently (the two runs here also gave
+       different netlists for five modules whose RTL did not change), and
+       only the flop probe of ``make gls`` would catch it
+   * - ``doc/mutants.rst`` was generated on the receiver before the
+       vote-count change: its ``uart_rx`` faults name lines of that file
+     - ``make mutants`` has not been re-run since
    * - ``.ci/run`` on a clean clone took 14 min 13 s on this 8-core machine
        (``make test`` is most of it), against the aim of ten minutes
      - the top-level benches simulate about 1 ms of block time per second;

@@ -1,7 +1,8 @@
 """Gate-level test of the synthesized netlist (Icarus, the kit's cell models): started from
 X, every control output is known right after reset; then INFO, PROG_WRITE of a short program,
 RUN, its MMIO writes seen on the pins, HALT and STATUS, each response checked by the frame
-model. Only pins are used: the netlist has no RTL hierarchy to look into."""
+model. The test uses only pins; beside it, the runner's flop probe stops the run on any flop
+still unknown after reset (see gls.py)."""
 
 from pathlib import Path
 
