@@ -689,8 +689,7 @@ and writes ``build/sim/<bench>/coverage.dat``; its cover-point lines are in
 Make targets
 ============
 
-=============  ===================================================================================
-target         checks
+=============  ============================================================================target         checks
 =============  ===================================================================================
 ``lint``       Verilator ``--lint-only -Wall`` on ``overseer_seq_top`` with the waiver file
                (every waiver with its reason), with the checkers at default parameters and
@@ -711,11 +710,113 @@ target         checks
 ``formal``     SymbiYosys: every task of every ``formal/**/*.sby`` to PASS by k-induction or PDR,
                cover tasks included (`Formal`_)
 =============  ===================================================================================
+=======
+==============  ===================================================================================
+target          checks
+==============  ===================================================================================
+``lint``        Verilator ``--lint-only -Wall`` on ``overseer_seq_top`` with the waiver file
+                (every waiver with its reason), with the checkers at default parameters and
+                without them at ``RAM_BANKS`` = 16; ``slang -Werror`` with the checkers and at
+                ``RAM_BANKS`` = 1; Verible format check (``--verify``) of every ``.sv`` file
+``test``        ``tests/run.py``: builds and runs every registered bench on fixed seeds, echoes
+                the ``FIGURE`` lines; fails on a failing test not listed in
+                ``tests/known_failures.txt``, a crashed or timed-out bench, or a bench with no test
+``elab``        Yosys ``read_slang`` of the synthesis file list (no checkers) at ``RAM_BANKS`` = 2
+                and 16: ``hierarchy -check``, ``proc``, ``flatten``, ``check -assert`` (no undriven,
+                multiply driven net or combinational loop), no latch cell, no memory cell (the RAM
+                stays in flops)
+``mutants``     ``scripts/mutants.py``: the 30 deliberate faults below, each in its own copy of the
+                tree, run against its bench (``MUTANT_JOBS`` at a time, default 4); writes
+                ``doc/mutants.rst``; fails on a survivor that is neither proved equivalent nor
+                waived, on more than two waivers, and on a run that could not be judged
+``pnr-report``  ``scripts/pnr_corners.tcl`` in the flow (worst setup and hold slack of each corner
+                with the extracted parasitics, routed signal nets) and ``scripts/pnr_report.py``
+                (cells, area, slack, nets, router DRC and antenna counts); fails on a missing
+                report, a section it cannot parse, negative slack, an unrouted net, a DRC or an
+                antenna violation; the last step of ``make pnr``
+``gls``         ``tests/gls/gls.py``: the flow's synthesized netlist (``GLS_NETLIST``, default
+                ``build/pnr/results/sky130hd/overseer_seq/base/1_2_yosys.v``) in Icarus with the
+                kit's cell models, running ``tests/gls/test_gls.py`` beside a flop probe
+                generated from the netlist; fails when the netlist or the cell models are
+                missing, when the probe finds no flops, and on any flop still unknown after
+                reset
+==============  ===================================================================================
 
 CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
 elab coverage`` (``coverage`` after ``test``, whose data it reads), aiming at
 ten minutes for ``lint test elab``, then ``make formal``; the measured times
 are in the README.
+
+Mutation faults
+===============
+
+``make mutants`` (``scripts/mutants.py``, which also generates the table
+below) plants 30 one-line faults in the RTL, one at a time, each in
+a copy of the tree under ``build/mutants/<n>/``; the product is never
+modified.
+
+* Candidates: the statements of the design files of ``rtl/overseer_seq.f``
+  (a companion block adds its file list); not the package, the interfaces,
+  the checkers, declarations, comments, generate-time parameter checks,
+  observation points (``obs_*``) and lint sinks (``unused_*``). Assignments in
+  a reset branch are left out too: a wrong reset value of a register that is
+  written before it is read cannot be seen at the pins, and proving that
+  needs a sequential equivalence check per fault.
+* Classes: control (the decoder, run control, phase ring, interrupt control
+  and reset synchronizer; elsewhere conditions and assignments to
+  enables, strobes, states, counters and checks) and datapath (the ALU, the
+  CRC, the RAM and synchronizer wrappers; elsewhere data, addresses and
+  results). 15 lines are drawn from each by ``shuf`` with a keystream seeded
+  by 2026, so that after a change of the RTL the draw is made again the same
+  way.
+* One fault per line, picked from the operators that apply to it, seeded by
+  the line's own text: invert a condition, swap an operator (``==``/``!=``,
+  ``&&``/``||``, ``&``/``|``, ``+``/``-``, ``<``/``<=``, ...), change a
+  constant by one, drop a negation, stick the right-hand side at all-0 or
+  all-1, drop a term of a multi-line expression.
+* Each fault runs the shortest bench of its unit (unit benches for the UART,
+  CRC and MMIO units, core benches for the core, chosen tests of
+  ``top_commands`` for the host units and the top), after the same tests
+  passed on an unmodified copy. A fault is killed only when a test fails; an
+  assertion of a bound checker that stops the simulation counts. A build
+  error, a crash or a run past four times the clean run's time (plus one
+  minute) is not a kill and fails the target.
+* A survivor gets a sharper test or a bench that reaches it
+  (``BENCH_OVERRIDE``), or is listed as equivalent with its reason
+  (``EQUIVALENT``); a listed one is proved again by ``eqy`` on the whole top,
+  the clean copy against the faulty one, each time it survives. At most two
+  may be waived (``WAIVED``), each with its reason.
+
+.. include:: mutants.rst
+
+Gate-level simulation
+=====================
+
+``make gls`` runs ``test_gate_level_session`` on the flow's synthesized
+netlist in Icarus, with the kit's ``primitives.v`` and cell models
+(``-DFUNCTIONAL -DUNIT_DELAY=#1``), inside the same harness
+``tb_overseer_seq`` at its defaults (the netlist is built at ``RAM_BANKS`` 2
+and ``BAUD_DIV`` 20; the runner adds these two parameters to the copy it
+compiles, since the harness passes them). Every flop and the program memory
+start at X; nothing is initialized. The runner generates, from the netlist, a
+second simulation root that reads the Q pin of every flop cell: 8 clocks
+after the reset pin rises every flop must be 0 or 1, the data RAM's 266
+clocks after it (once the initialization has cleared its 256 words), except
+the data registers that the RTL leaves without reset (the request payload in
+``frame_rx``, the response buffer in ``cmd_exec``); one unknown flop stops the
+run with its name. The test itself uses only pins:
+
+* in each of the 8 clocks after the reset pin rises, ``core_running``,
+  ``core_halted``, ``core_faulted``, ``fault_code``, ``uart_txd``, ``rom_re``,
+  ``rom_we``, ``field_wr_lost``, ``mmio_write_event``, ``mmio_read_event`` and
+  ``mmio_value`` must be 0 or 1 (no X or Z);
+* INFO, PROG_WRITE of ``tests/cases/gls_mmio.asm``, RUN, HALT and STATUS,
+  each response compared with the frame model; the two MMIO writes of the
+  program are checked on ``mmio_value`` and as one-clock pulses on
+  ``mmio_write_event``, and the status pins against the model.
+
+The RAM, cleared by the initialization after reset, is known to the model;
+the netlist's RAM is not read directly.
 
 Known issues
 ============
@@ -786,6 +887,38 @@ today that file lists none.
    * - mutation target (30 one-line RTL faults)
      - not built yet; single faults were only tried by hand on copies, for
        ``uart_rx``, ``cmd_exec`` and the core checkers
+   * - coverage target (90 % of lines and branches, the cover points above)
+       not measured; the cover points are named but not collected
+     - not built yet; ``cmd_exec`` has three branches that no top-level
+       stimulus can reach (unknown command in its execute state, a STEP the
+       core refuses, the state-case default), which will need exclusions
+   * - formal target (SymbiYosys proofs of the key control properties)
+     - not built yet
+   * - ``make mutants`` fails on the release RTL (after ``git merge main``):
+       24 of 30 faults killed, 6 survived (table above, 30 min at
+       ``MUTANT_JOBS`` = 4 under a load of 25 to 50). Fault 15 (default arm
+       of the full class case) was proved equivalent by ``eqy`` run by hand;
+       fault 29 sticks ``StatusAck`` at 0, its own value; fault 17 (resume PC
+       after a skip ended by an interrupt) is killed by ``core_irq_banks1``
+       run by hand. ``scripts/mutants.py`` now lists 15 and 29 as equivalent
+       (proved again by ``eqy`` when they survive) and runs 17 on
+       ``core_irq_banks1``; the draw has not been re-run with these changes.
+       Open: fault 6 (a REG_READ of RAM not recorded as the last frame), 19
+       (the host's RAM write data not held), 23 (``frame_tx`` default arm;
+       ``eqy`` failed to prove it)
+     - fault 6 needs a test that resends a state-changing frame after a RAM
+       read; 19 and 23 need a sharper test or a sequential proof. On the RTL
+       before the additions the same harness gave 29 killed and 1 waived
+   * - the mutation draw covers the sequencer's design files only; the
+       companion blocks' file lists are not in it yet
+     - each block's list and its unit benches are added to
+       ``scripts/mutants.py`` (``FILE_LISTS``, ``BENCH_OF``) before its
+       release
+   * - the control/datapath split of the mutation candidates comes from file
+       and signal-name rules, not from a review of each line; a status bit
+       or a mux select can land in either class
+     - the rules are in ``scripts/mutants.py`` so that the draw can be made
+       again without a hand-made list
    * - layout: ``make pnr`` has not finished. Measured on the RTL of this
        release's first integration (before the interrupt-window,
        receiver-resume and ``cmd_exec`` clean-up changes): 11,970 cells;
@@ -794,7 +927,7 @@ today that file lists none.
        detailed route reached 0 violations, then the run was stopped by its
        time limit in the antenna-repair re-route
      - the flow takes over an hour here; no finished route, final timing,
-       router DRC report or gate-level simulation of the netlist yet
+       router DRC report or gate-level simulation of a routed netlist yet
    * - ``make lint test elab`` within ten minutes on this 8-core machine is
        measured only while other jobs loaded it (load average 35 to 48):
        ``make test`` 24 min 51 s with 4 jobs, ``make lint`` 7 s, ``make
@@ -804,6 +937,52 @@ today that file lists none.
        takes 184 s
      - an unloaded run was not possible here; the README gives the figures
        and how they were taken
+       time limit in the antenna-repair re-route. A second run, on the RTL
+       before the release 1.0 additions, was stopped by its time limit in
+       detailed route (eighth stubborn-tiles iteration, 3 violations left);
+       ``make pnr-report`` has no finished layout to read and fails on the
+       missing finish metrics
+     - the flow takes over an hour here; no finished route, final timing or
+       router DRC report yet
+   * - ``make gls`` passes on the flow's synthesized netlist of the release
+       RTL (15,313 cells, synthesis step only): 3,168 flops known after reset,
+       then INFO, PROG_WRITE, RUN, the MMIO writes, HALT and STATUS; 7.7 ms of
+       block time in 165 s. Not run on a routed netlist (``6_final.v``)
+     - before the ``uart_rx`` change below, the same netlist step gave 15,416
+       cells in which ``u_uart_rx.vote_count_q[2]`` stayed X after reset, and
+       the first INFO got no response; the flop probe of ``make gls`` stops
+       that netlist 8 clocks after reset, naming the flop
+   * - the X after reset came from the mapping of a reset over an enable:
+       sky130hd has no flop with a synchronous reset, so synthesis drops the
+       enable into a hold path from Q and then the reset into the next-state
+       gates; for ``vote_count_q[2]`` these gates give 0 in reset for Q = 0
+       and for Q = 1 only through reconverging paths from Q, and the cell
+       models kept Q at X (silicon would load 0). ``uart_rx`` now loads the
+       vote count on each tick or in reset with the reset value in front of D,
+       which maps to an enable flop whose enable the reset sets. Old
+       receiver against new, on the whole top: yosys ``equiv_make``,
+       ``equiv_simple -seq 5`` proved all 7,310 matched signals equivalent
+       (``equiv_status -assert``); ``eqy`` with its SAT strategy proved 3,258
+       of 3,259 partitions and left ``vote_count_q`` undecided (the induction
+       did not close in 5 steps). The ``uart_rx``, ``uart_rx_glitch`` and
+       ``top_commands`` benches pass
+     - the other 752 flops with a reset over an enable are still mapped that
+       way (plain flops, the hold in the next-state gates). In both netlists
+       a three-valued evaluation of the next-state gates of every flop with a
+       synchronous reset, from the cell functions with the reset at 1 and
+       every other input and every flop at X, run by hand, found no other
+       flop whose reset value the reset alone does not decide; but a later
+       synthesis can map one differently (the two runs here also gave
+       different netlists for five modules whose RTL did not change), and
+       only the flop probe of ``make gls`` would catch it
+   * - ``doc/mutants.rst`` was generated on the receiver before the
+       vote-count change: its ``uart_rx`` faults name lines of that file
+     - ``make mutants`` has not been re-run since
+   * - ``.ci/run`` on a clean clone took 14 min 13 s on this 8-core machine
+       (``make test`` is most of it), against the aim of ten minutes
+     - the top-level benches simulate about 1 ms of block time per second;
+       the two glitch benches (500 frames each) and ``top_commands`` take
+       10 to 12 minutes each
    * - at most one busy NAK can be owed; a further frame completing while one
        is owed is dropped without a response
      - documented limitation of ``cmd_exec``: it stores one busy SEQ
