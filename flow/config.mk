@@ -25,3 +25,6 @@ export MAX_REPAIR_ANTENNAS_ITER_DRT = 2
 # otherwise kept a few met1 shorts at dense ALU and register-file spots).
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+# The pins sit on the die edge; with the default 1 um core margin their met3
+# wires met the power rails' via stacks at the core edge (met3 spacing).
+export CORE_MARGIN = 10
