@@ -689,58 +689,48 @@ and writes ``build/sim/<bench>/coverage.dat``; its cover-point lines are in
 Make targets
 ============
 
-=============  ============================================================================target         checks
-=============  ===================================================================================
-``lint``       Verilator ``--lint-only -Wall`` on ``overseer_seq_top`` with the waiver file
-               (every waiver with its reason), with the checkers at default parameters and
-               without them at ``RAM_BANKS`` = 16; ``slang -Werror`` with the checkers and at
-               ``RAM_BANKS`` = 1; Verible format check (``--verify``) of every ``.sv`` file
-``test``       ``tests/run.py``: builds and runs every registered bench on fixed seeds, echoes
-               the ``FIGURE`` lines; fails on a failing test not listed in
-               ``tests/known_failures.txt``, a crashed or timed-out bench, a bench with no test,
-               or a test a bench lists that did not run; builds with coverage for ``coverage``
-               and prints wall and CPU seconds and simulated time per bench
-``coverage``   ``scripts/coverage.py`` on the data of the last ``test`` (`Coverage`_): 90 % of
-               lines and of branches of the design RTL, whole and per file; every cover point
-               hit or named as a known issue; fails on missing, stale or unparsed data
-``elab``       Yosys ``read_slang`` of the synthesis file list (no checkers) at ``RAM_BANKS`` = 2
-               and 16: ``hierarchy -check``, ``proc``, ``flatten``, ``check -assert`` (no undriven,
-               multiply driven net or combinational loop), no latch cell, no memory cell (the RAM
-               stays in flops)
-``formal``     SymbiYosys: every task of every ``formal/**/*.sby`` to PASS by k-induction or PDR,
-               cover tasks included (`Formal`_)
-=============  ===================================================================================
-=======
 ==============  ===================================================================================
 target          checks
 ==============  ===================================================================================
-``lint``        Verilator ``--lint-only -Wall`` on ``overseer_seq_top`` with the waiver file
-                (every waiver with its reason), with the checkers at default parameters and
-                without them at ``RAM_BANKS`` = 16; ``slang -Werror`` with the checkers and at
-                ``RAM_BANKS`` = 1; Verible format check (``--verify``) of every ``.sv`` file
+``lint``        Verilator ``--lint-only -Wall`` on ``overseer_seq_top`` and on each companion top
+                with the waiver files (every waiver with its reason), with the checkers at
+                default parameters and without them at other parameters (``RAM_BANKS`` = 16 for
+                the sequencer); ``slang -Werror`` likewise; Verible format check
+                (``--verify``) of every ``.sv`` file
 ``test``        ``tests/run.py``: builds and runs every registered bench on fixed seeds, echoes
                 the ``FIGURE`` lines; fails on a failing test not listed in
-                ``tests/known_failures.txt``, a crashed or timed-out bench, or a bench with no test
-``elab``        Yosys ``read_slang`` of the synthesis file list (no checkers) at ``RAM_BANKS`` = 2
-                and 16: ``hierarchy -check``, ``proc``, ``flatten``, ``check -assert`` (no undriven,
-                multiply driven net or combinational loop), no latch cell, no memory cell (the RAM
-                stays in flops)
+                ``tests/known_failures.txt``, a crashed or timed-out bench, a bench with no test,
+                or a test a bench lists that did not run; builds with coverage for ``coverage``
+                and prints wall and CPU seconds and simulated time per bench
+``elab``        Yosys ``read_slang`` of each synthesis file list (no checkers), the sequencer at
+                ``RAM_BANKS`` = 2 and 16: ``hierarchy -check``, ``proc``, ``flatten``,
+                ``check -assert`` (no undriven, multiply driven net or combinational loop), no
+                latch cell, no memory cell (the RAM stays in flops); the lockstep pair
+                synthesized with both copies kept apart and their cell counts printed
+``coverage``    ``scripts/coverage.py`` on the data of the last ``test`` (`Coverage`_): 90 % of
+                lines and of branches of the design RTL, whole and per file; every cover point
+                hit or named as a known issue; fails on missing, stale or unparsed data
+``formal``      ``scripts/formal.sh``: every task of every ``formal/**/*.sby`` to PASS by
+                k-induction or PDR, cover tasks included (`Formal`_)
 ``mutants``     ``scripts/mutants.py``: the 30 deliberate faults below, each in its own copy of the
                 tree, run against its bench (``MUTANT_JOBS`` at a time, default 4); writes
                 ``doc/mutants.rst``; fails on a survivor that is neither proved equivalent nor
                 waived, on more than two waivers, and on a run that could not be judged
+``pnr``         the stock OpenROAD flow on sky130hd with ``flow/config.mk`` and
+                ``flow/constraint.sdc``, then ``pnr-report``; outside CI
 ``pnr-report``  ``scripts/pnr_corners.tcl`` in the flow (worst setup and hold slack of each corner
                 with the extracted parasitics, routed signal nets) and ``scripts/pnr_report.py``
                 (cells, area, slack, nets, router DRC and antenna counts); fails on a missing
                 report, a section it cannot parse, negative slack, an unrouted net, a DRC or an
-                antenna violation; the last step of ``make pnr``
+                antenna violation
 ``gls``         ``tests/gls/gls.py``: the flow's synthesized netlist (``GLS_NETLIST``, default
                 ``build/pnr/results/sky130hd/overseer_seq/base/1_2_yosys.v``) in Icarus with the
                 kit's cell models, running ``tests/gls/test_gls.py`` beside a flop probe
                 generated from the netlist; fails when the netlist or the cell models are
                 missing, when the probe finds no flops, and on any flop still unknown after
-                reset
+                reset; outside CI
 ==============  ===================================================================================
+
 
 CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
 elab coverage`` (``coverage`` after ``test``, whose data it reads), aiming at
