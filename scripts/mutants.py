@@ -40,7 +40,8 @@ BENCH_OF = {
                             "test_nak_framing_break_timeout,test_nak_timeout",
     "rtl/host/cmd_exec.sv": "top_commands::test_worked_examples,test_every_command,"
                             "test_step_and_run_program,test_nak_bad_argument,"
-                            "test_nak_core_running_and_faulted,test_nak_busy,test_retransmission",
+                            "test_nak_core_running_and_faulted,test_nak_busy,test_retransmission,"
+                            "test_read_ends_retransmission",
     "rtl/host/frame_tx.sv": FRAME_TESTS,
     "rtl/host/prog_mem_port.sv": FRAME_TESTS,
     "rtl/core/core_ports.sv": FRAME_TESTS,
@@ -64,9 +65,16 @@ EQUIVALENT = {  # each is proved again by eqy on the whole top when it survives
         "StatusAck is 0: the same value",
 }
 WAIVED = {  # at most two
-    ("rtl/host/cmd_exec.sv", "prog_wdata_d = prog_wdata_q;", "prog_wdata_d = '1;"):
-        "changes rom_wdata only in clocks with rom_we low, where the specification's PROG_WRITE "
-        "timing leaves it undefined; every written word is still right",
+    ("rtl/host/cmd_exec.sv", "ram_wdata_d = ram_wdata_q;", "ram_wdata_d = '1;"):
+        "the held value is used only in the clock after the REG_WRITE executes, and the host's "
+        "RAM write is always granted in that clock: REG_WRITE needs a halted core, and no frame "
+        "completes during the RAM initialization after reset (the specification's Initialization "
+        "after reset); a sequential proof is not in this harness",
+    ("rtl/host/frame_tx.sv", "default:     next_byte = '0;", "default:     next_byte = '1;"):
+        "the default arm covers TX_IDLE and TX_DRAIN, where neither the output byte nor the CRC "
+        "loads next_byte, and the seven unused codes of the 4-bit state, which reset and the "
+        "state machine never enter; eqy's induction starts from any state, so it cannot use "
+        "that, and a proof from reset is not in this harness",
 }
 
 CONTROL_FILES = ("decoder.sv", "run_ctrl.sv", "phase_gen.sv", "irq_ctrl.sv", "reset_sync.sv")
@@ -90,11 +98,15 @@ def sh(command, **kwargs):
     return subprocess.run(command, cwd=REPO, capture_output=True, text=True, check=True, **kwargs)
 
 
-def design_files():
+def listed_files():
     files = []
     for file_list in FILE_LISTS:
         files += sh(["scripts/filelist.sh", file_list]).stdout.split()
-    return [path for path in files if not SKIPPED_FILES.search(path)]
+    return files
+
+
+def design_files():
+    return [path for path in listed_files() if not SKIPPED_FILES.search(path)]
 
 
 def enum_signals():
@@ -321,7 +333,8 @@ def run_bench(folder, spec, timeout_s):
 def proved_equivalent(folder):
     """eqy on overseer_seq_top, the clean copy against the faulty one."""
     def design(root):
-        files = " ".join(str(root / path) for path in design_files())
+        # Packages and interfaces too: they are not drawn from, but the design needs them.
+        files = " ".join(str(root / path) for path in listed_files())
         return (f"read_slang {files} --top overseer_seq_top\n"
                 "prep -top overseer_seq_top\nmemory_map\n")
     config = folder / "equivalence.eqy"
@@ -355,8 +368,8 @@ def write_table(faults):
 
     rows = [[str(fault["index"]), f"{fault['path'].removeprefix('rtl/')}:{fault['number']}",
              fault["kind"], fault["operator"], cell(fault["old"]), cell(fault["new"]),
-             fault["bench"] + ("::" + fault["note"] if fault["result"] == "killed" and
-                               fault["note"] else ""),
+             fault["bench"].partition("::")[0] + "::" + fault["note"]
+             if fault["result"] == "killed" and fault["note"] else fault["bench"],
              fault["result"] + ("" if fault["result"] == "killed" else f" ({fault['note']})"
                                 if fault["note"] else "")] for fault in faults]
     header = ["#", "file:line", "class", "operator", "old text", "new text",

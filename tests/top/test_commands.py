@@ -676,6 +676,34 @@ async def test_retransmission(dut):
     await env.check_state()
 
 
+@cocotb.test()
+async def test_read_ends_retransmission(dut):
+    """A read executed with ACK is the last frame too: a STEP sent again with its SEQ and CRC
+    after a read of RAM, of a core register, of STATUS, INFO, program memory or MMIO is
+    no retransmission and steps again, answering the new PC."""
+    env = await started_env(dut, seed=113)
+    env.load_program([fm.InsnNop] * 8, base=0x600)
+    await set_pc(env, 0x600)
+    reads = ((fm.CmdRegRead, fm.reg_read_payload(0x45, 2)),
+             (fm.CmdRegRead, fm.reg_read_payload(RAM_SIZE - 1, 1)),
+             (fm.CmdRegRead, fm.reg_read_payload(REG(fm.DbgRegW), 1)),
+             (fm.CmdStatus, b""),
+             (fm.CmdInfo, b""),
+             (fm.CmdProgRead, fm.prog_read_payload(0x600, 1)),
+             (fm.CmdMmioRead, bytes([fm.SfrMmioFirst])))
+    step = fm.request(fm.CmdStep, env.next_seq())
+    answer = await env.frame(step, expect=fm.StatusAck)
+    assert answer.payload == b"\x06\x01", f"first STEP answered {answer}"
+    for count, (command, payload) in enumerate(reads, 2):
+        await env.command(command, payload, expect=fm.StatusAck)
+        answer = await env.frame(step, expect=fm.StatusAck)
+        assert answer.payload == (0x600 + count).to_bytes(2, "big"), (
+            f"STEP sent again after {fm.COMMAND_NAMES[command]} answered {answer}")
+    # Right after the last step it is the last frame again: sent once more, not executed.
+    await resend_identical(env, step, answer)
+    await env.check_state(registers=False)
+
+
 # ---------------------------------------------------------------------------
 # Pin reset in the middle of a frame and of a character
 # ---------------------------------------------------------------------------
