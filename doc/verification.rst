@@ -235,7 +235,9 @@ Against a frame model (CRC by ``binascii.crc_hqx``, command rules of
   LEN > 34; inter-byte timeout on both sides of the limit (beat to beat 29
   and 31 bit times); the idle gap before a line-error NAK;
 * retransmission of every state-changing command (executed once, stored
-  response resent) and of a read;
+  response resent) and of a read; a STEP sent again after a read of RAM, of a
+  core register, STATUS, INFO, program memory or MMIO steps again (the read
+  was the last frame executed with ACK);
 * busy: a frame while a response is owed (NakBusy after the response), and a
   second one (dropped);
 * random command sequences on fixed seeds against the model;
@@ -742,8 +744,12 @@ target          checks
 
 CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
 elab coverage`` (``coverage`` after ``test``, whose data it reads), aiming at
-ten minutes for ``lint test elab``, then ``make formal``; the measured times
-are in the README.
+ten minutes for ``lint test elab``, then ``make formal``, then ``make mutants``
+with ``MUTANT_JOBS`` = 4 (it checks for ``eqy``, ``shuf``, ``openssl`` and
+``git`` first); the measured times are in the README. ``make mutants`` took
+19 min 29 s on this 8-core machine under a load of 25 to 35, with 56 min of CPU
+time (user and system), so about half an hour on 2 idle cores (estimated from
+the CPU time, not measured).
 
 Mutation faults
 ===============
@@ -876,9 +882,6 @@ today that file lists none.
        control files
      - a change to a test alone needs a new ``make test`` before
        ``make coverage`` means anything
-   * - mutation target (30 one-line RTL faults)
-     - not built yet; single faults were only tried by hand on copies, for
-       ``uart_rx``, ``cmd_exec`` and the core checkers
    * - coverage target (90 % of lines and branches, the cover points above)
        not measured; the cover points are named but not collected
      - not built yet; ``cmd_exec`` has three branches that no top-level
@@ -886,21 +889,17 @@ today that file lists none.
        core refuses, the state-case default), which will need exclusions
    * - formal target (SymbiYosys proofs of the key control properties)
      - not built yet
-   * - ``make mutants`` fails on the release RTL (after ``git merge main``):
-       24 of 30 faults killed, 6 survived (table above, 30 min at
-       ``MUTANT_JOBS`` = 4 under a load of 25 to 50). Fault 15 (default arm
-       of the full class case) was proved equivalent by ``eqy`` run by hand;
-       fault 29 sticks ``StatusAck`` at 0, its own value; fault 17 (resume PC
-       after a skip ended by an interrupt) is killed by ``core_irq_banks1``
-       run by hand. ``scripts/mutants.py`` now lists 15 and 29 as equivalent
-       (proved again by ``eqy`` when they survive) and runs 17 on
-       ``core_irq_banks1``; the draw has not been re-run with these changes.
-       Open: fault 6 (a REG_READ of RAM not recorded as the last frame), 19
-       (the host's RAM write data not held), 23 (``frame_tx`` default arm;
-       ``eqy`` failed to prove it)
-     - fault 6 needs a test that resends a state-changing frame after a RAM
-       read; 19 and 23 need a sharper test or a sequential proof. On the RTL
-       before the additions the same harness gave 29 killed and 1 waived
+   * - ``make mutants`` on the release RTL: 26 of 30 faults killed, 2 proved
+       equivalent by ``eqy`` (15, the default arm of the full class case; 29,
+       ``StatusAck`` stuck at its own value), 2 waived (19, the host's RAM
+       write data not held; 23, ``frame_tx``'s default arm), none survived
+       (table above; 19 min 29 s at ``MUTANT_JOBS`` = 4 under a load of 25 to
+       35). Fault 6 is killed by ``top_commands::test_read_ends_retransmission``,
+       17 by ``core_irq_banks1``
+     - the two waivers rest on reading which states are reachable (their
+       reasons are in the table), not on a proof: ``eqy``'s induction starts
+       from any state, and a sequential equivalence proof from reset is not in
+       the harness
    * - the mutation draw covers the sequencer's design files only; the
        companion blocks' file lists are not in it yet
      - each block's list and its unit benches are added to

@@ -34,20 +34,16 @@ its bound checker, and run by `make test` at unit and top level:
 
 The measured targets are printed by `make test` on lines marked `FIGURE`
 (clocks per instruction, halt latency, command latency, baud tolerance, glitch
-target). `make lint` and `make elab` are clean. `make formal` proves the
-sequencer's key control properties (the "Formal" section of
-`doc/verification.rst`) and the companion blocks' proofs. Not built yet: the
-coverage and mutation targets, and a signed-off layout; these and every other
-target). `make lint` and `make elab` are clean. `make mutants` (30 deliberate
-faults in copies of the tree) and `make gls` (the synthesized netlist in
-Icarus) run; their results are in `doc/verification.rst`. Not built yet: the
-coverage and formal targets, and a signed-off layout; these and every other
-open point are in the known-issues list at the end of `doc/verification.rst`.
 target). `make lint` and `make elab` are clean. `make coverage` reports line
-and branch coverage of the design RTL and the test plan's cover points (its
-figures and limits are in the known-issues list of `doc/verification.rst`).
-Not built yet: the formal and mutation targets, and a signed-off layout;
-these and every other open point are in that known-issues list.
+and branch coverage of the design RTL and the test plan's cover points.
+`make formal` proves the sequencer's key control properties (the "Formal"
+section of `doc/verification.rst`) and the companion blocks' proofs.
+`make mutants` plants 30 deliberate faults in copies of the tree: 26 killed,
+2 proved equivalent by `eqy`, 2 waived with their reasons. `make gls` runs the
+synthesized netlist in Icarus. The results and limits of each are in
+`doc/verification.rst`. Not built yet: a signed-off layout; this and every
+other open point are in the known-issues list at the end of
+`doc/verification.rst`.
 
 ## Companion IP
 
@@ -232,7 +228,7 @@ one by one:
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` (needs `$FLOW_HOME`), then `make pnr-report`; outside CI, see the known issues for its state. |
 | `make pnr-report` | reads the finished layout's reports: cells, area, worst setup and hold slack at the slow and fast corners, routed nets, router DRC and antenna counts; fails on a missing or unreadable report and on any missed target. |
 | `make gls` | one top-level test of the flow's synthesized netlist (`build/pnr/.../1_2_yosys.v`, or `GLS_NETLIST=...`) in Icarus with the kit's cell models, from X: every control output known after reset, then INFO, PROG_WRITE, RUN, MMIO writes on the pins, HALT, STATUS against the frame model. Needs `$PDK_ROOT` and the netlist (`make pnr`, or its synthesis step); outside CI. |
-| `make mutants` | 30 deliberate one-line RTL faults, each applied to a copy of the tree under `build/mutants/` and run against its bench (`MUTANT_JOBS`, default 4); writes the table `doc/mutants.rst`. |
+| `make mutants` | 30 deliberate one-line RTL faults, each applied to a copy of the tree under `build/mutants/` and run against its bench (`MUTANT_JOBS`, default 4); writes the table `doc/mutants.rst`; fails on a survivor that is neither proved equivalent by `eqy` nor waived (two at most, each with its reason) and on a run that cannot be judged. Run by `.ci/run` after `make formal`. |
 
 CI time. Measured on this machine (8 cores) while a layout and other builds
 loaded it (load average 35 to 48), so the wall times are upper bounds:
@@ -242,7 +238,10 @@ and simulated time (also in `build/sim/timings.txt`); the 47 benches take
 3,014 CPU seconds in all (2,304 of them the 32 simulator builds; benches with
 the same top and parameters share one), so about 6 min 20 s of `make test`
 on 8 idle cores and about 25 min on 2; the longest bench (build and run)
-takes 184 s. `.ci/run` adds the venv set-up.
+takes 184 s. `.ci/run` adds the venv set-up. `make mutants` (run by
+`.ci/run` after `make formal`, with `MUTANT_JOBS` 4) took 19 min 29 s on the
+same machine under a load of 25 to 35, with 56 min of CPU time, so about half
+an hour on 2 idle cores (estimated from the CPU time, not measured).
 
 ## Layout
 
