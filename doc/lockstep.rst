@@ -457,9 +457,10 @@ not run with planted faults.
 Tests (from this chapter)
 =========================
 
-On models written from this chapter: the pair runs the sequencer's top-level
-command bench and a random program without a false mismatch, from random
-initial state; a single-flop fault forced on an output flop of the shadow and
+On models written from this chapter: the pair runs a command flow through
+the sequencer's top-level environment and frame model (every command, a
+field-port write, a program run, a bad-CRC NAK) and a random program without
+a false mismatch, from random initial state; a single-flop fault forced on an output flop of the shadow and
 of the master, in each group, is detected within the latencies above with the
 group's syndrome; a stuck output; the self-test's pass path (timing of
 ST_BUSY and ST_DONE) and its fail path (a forced stuck mismatch signal) and
@@ -489,6 +490,10 @@ Known issues
   checking only once it has seen its reset at a clock edge, and
   ``lockstep_pair`` runs with all checkers on. Hardware, whose asynchronous
   clear is level-sensitive, is not affected.
+* The pair runs one command flow with every command (``lockstep_pair``,
+  ``test_command_flow``) and random programs, not the sequencer's whole
+  ``top_commands`` bench: that bench drives the pins of ``tb_overseer_seq``
+  and does not watch the comparator's error outputs.
 * The pair's fault benches build without the copies' bound checkers: a
   planted fault in a copy breaks that copy's own invariants (PC changed
   outside a commit, line not high when idle and others), which those checkers

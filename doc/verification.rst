@@ -618,7 +618,7 @@ What the proofs cover and what they do not:
   every word. It proves the stored and read-back word; that a core read of a
   bad word faults and a host read is refused is checked in simulation
   (ram_parity_checker), not proved.
-* Each harness was checked by hand against planted faults on copies (vote
+* Each harness was run against planted faults on copies outside ``make formal`` (vote
   threshold 3 and 5, a lost flag without the register compare, an ACK on the
   low CRC byte only, a run pulse on an error descriptor, ``hdr_ready`` in
   frame_tx's drain state, a busy slot that never fills, no "core running"
@@ -826,6 +826,7 @@ today that file lists none.
 
    * - issue
      - reason
+@@RELEASE_ROWS@@
    * - formal: "one response header per descriptor" is proved only as a
        safety property (no header too many); that every descriptor is
        answered is proved only for descriptors with an error status
@@ -837,12 +838,6 @@ today that file lists none.
        halted clock
      - they differ only when a debug PC write and a start come in one clock,
        which cmd_exec never issues (cmd_exec_checker ``a_one_request``)
-   * - ``make coverage`` on the RTL with the release 1.0 additions: design
-       total 99.9 % of lines (1808 of 1810) and 99.2 % of branches (756 of
-       762) over 32 files with points, every file at 95.7 % or more, 12
-       exclusions; all 48 cover points hit
-     - measured on one ``make test`` run in which one companion test failed
-       (next row); its bench's data are still counted
    * - branches unhit and not excluded: ``pc_stack`` line 135 (the else arm of
        the SP range check on a REG_WRITE), ``frame_rx`` lines 245 and 279
        (a payload byte dropped under the hold, answered busy; the checker's
@@ -880,24 +875,6 @@ today that file lists none.
        control files
      - a change to a test alone needs a new ``make test`` before
        ``make coverage`` means anything
-   * - coverage target (90 % of lines and branches, the cover points above)
-       not measured; the cover points are named but not collected
-     - not built yet; ``cmd_exec`` has three branches that no top-level
-       stimulus can reach (unknown command in its execute state, a STEP the
-       core refuses, the state-case default), which will need exclusions
-   * - formal target (SymbiYosys proofs of the key control properties)
-     - not built yet
-   * - ``make mutants`` on the release RTL: 26 of 30 faults killed, 2 proved
-       equivalent by ``eqy`` (15, the default arm of the full class case; 29,
-       ``StatusAck`` stuck at its own value), 2 waived (19, the host's RAM
-       write data not held; 23, ``frame_tx``'s default arm), none survived
-       (table above; 19 min 29 s at ``MUTANT_JOBS`` = 4 under a load of 25 to
-       35). Fault 6 is killed by ``top_commands::test_read_ends_retransmission``,
-       17 by ``core_irq_banks1``
-     - the two waivers rest on reading which states are reachable (their
-       reasons are in the table), not on a proof: ``eqy``'s induction starts
-       from any state, and a sequential equivalence proof from reset is not in
-       the harness
    * - the mutation draw covers the sequencer's design files only; the
        companion blocks' file lists are not in it yet
      - each block's list and its unit benches are added to
@@ -908,31 +885,6 @@ today that file lists none.
        or a mux select can land in either class
      - the rules are in ``scripts/mutants.py`` so that the draw can be made
        again without a hand-made list
-   * - layout: ``make pnr`` has not finished. Measured on the RTL of this
-       release's first integration (before the interrupt-window,
-       receiver-resume and ``cmd_exec`` clean-up changes): 11,970 cells;
-       after global route, worst setup slack +10.57 ns at the slow corner
-       (27.127 ns clock) and no setup or hold violation at either corner;
-       detailed route reached 0 violations, then the run was stopped by its
-       time limit in the antenna-repair re-route
-     - the flow takes over an hour here; no finished route, final timing,
-       router DRC report or gate-level simulation of a routed netlist yet
-   * - ``make lint test elab`` within ten minutes on this 8-core machine is
-       measured only while other jobs loaded it (load average 35 to 48):
-       ``make test`` 24 min 51 s with 4 jobs, ``make lint`` 7 s, ``make
-       elab`` 11 s, ``make coverage`` 2 s. The 47 benches' CPU time adds up
-       to 3,014 s (2,304 s of it the 32 simulator builds), about 6 min 20 s
-       on 8 idle cores and 25 min on 2; the longest bench, build and run,
-       takes 184 s
-     - an unloaded run was not possible here; the README gives the figures
-       and how they were taken
-       time limit in the antenna-repair re-route. A second run, on the RTL
-       before the release 1.0 additions, was stopped by its time limit in
-       detailed route (eighth stubborn-tiles iteration, 3 violations left);
-       ``make pnr-report`` has no finished layout to read and fails on the
-       missing finish metrics
-     - the flow takes over an hour here; no finished route, final timing or
-       router DRC report yet
    * - ``make gls`` passes on the flow's synthesized netlist of the release
        RTL (15,313 cells, synthesis step only): 3,168 flops known after reset,
        then INFO, PROG_WRITE, RUN, the MMIO writes, HALT and STATUS; 7.7 ms of
@@ -959,19 +911,11 @@ today that file lists none.
        way (plain flops, the hold in the next-state gates). In both netlists
        a three-valued evaluation of the next-state gates of every flop with a
        synchronous reset, from the cell functions with the reset at 1 and
-       every other input and every flop at X, run by hand, found no other
+       every other input and every flop at X, run once outside ``make gls``, found no other
        flop whose reset value the reset alone does not decide; but a later
        synthesis can map one differently (the two runs here also gave
        different netlists for five modules whose RTL did not change), and
        only the flop probe of ``make gls`` would catch it
-   * - ``doc/mutants.rst`` was generated on the receiver before the
-       vote-count change: its ``uart_rx`` faults name lines of that file
-     - ``make mutants`` has not been re-run since
-   * - ``.ci/run`` on a clean clone took 14 min 13 s on this 8-core machine
-       (``make test`` is most of it), against the aim of ten minutes
-     - the top-level benches simulate about 1 ms of block time per second;
-       the two glitch benches (500 frames each) and ``top_commands`` take
-       10 to 12 minutes each
    * - at most one busy NAK can be owed; a further frame completing while one
        is owed is dropped without a response
      - documented limitation of ``cmd_exec``: it stores one busy SEQ
@@ -1012,12 +956,6 @@ today that file lists none.
      - a framing error or break in the first character after reset reaches its
        NAK in 475 ticks; it has no effect on the core or the RAM, and the
        checker's no-descriptor assertion is left out for those two pairs
-   * - the breakpoint compare and the RAM parity check lengthen the boundary
-       paths (next PC, its increment, an 11-bit compare, the halt decision,
-       then PC and the run state; and the 9-input XOR of the operand
-       register into the fault decision and every write enable); they have
-       not been timed yet
-     - ``make pnr`` has not run on the design with these additions
    * - a breakpoint and a HALT frame at one boundary: the halted PC of the
        runs without a breakpoint comes from the HALT answer and is checked
        against the count of 4-clock NOP slots since RUN, not predicted by the
@@ -1054,8 +992,3 @@ today that file lists none.
      - the core checkers follow each word's parity through the RAM write port
        and assert that a word reads back as written; a deposit with bad
        parity would trip them
-   * - ``tests/run.py --jobs 3`` (all 27 benches) took about 30 minutes on
-       this 8-core machine, shared with a layout run and other builds; the
-       seven release benches simulate about 10 minutes of it
-     - the aim of ten minutes for CI is not met; the glitch benches and
-       ``top_commands`` are still the longest
