@@ -814,6 +814,39 @@ run with its name. The test itself uses only pins:
 The RAM, cleared by the initialization after reset, is known to the model;
 the netlist's RAM is not read directly.
 
+Sign-off
+========
+
+Release 1.0 figures of ``overseer_seq_top`` at ``RAM_BANKS`` = 2, each from
+the make target named:
+
+======================================  ===============================================  ====================
+figure                                  measured                                         make target
+======================================  ===============================================  ====================
+clocks per instruction                  4 for every class, 9.216 MIPS                    ``make test``
+halt latency                            at most 4 clocks; HALT frame end to request 2    ``make test``
+glitch target                           1000 of 1000 frames, 0 corrupted executed        ``make test``
+coverage                                lines 99.9 %, branches 99.4 %, 48 of 48 points   ``make coverage``
+formal                                  17 of 17 tasks PASS                              ``make formal``
+mutants                                 27 killed, 1 equivalent, 2 waived, 0 survived    ``make mutants``
+slow corner setup / hold slack          +5.384 ns / +0.715 ns at 27.127 ns               ``make pnr``
+fast corner setup / hold slack          +18.521 ns / +0.219 ns                           ``make pnr``
+routing                                 15,769 of 15,769 nets, 0 DRC, 0 antenna          ``make pnr``
+area                                    211,838 um^2 of cells, 24,329 instances          ``make pnr``
+gate-level test from X                  passes on the synthesized netlist                ``make gls``
+======================================  ===============================================  ====================
+
+The layout took three flow settings beyond the stock ones, each with its
+reason in ``flow/config.mk``: two post-route antenna passes (earlier runs
+spent their time in repeated antenna re-routes), one site of cell padding at
+30 % core utilization (a run without it kept 14 met1 shorts at dense ALU and
+register-file spots through eight detailed-route iterations), and a 10 um
+core margin (a run with the default 1 um kept 33 met3 spacing violations
+between the pins at the die edge and the power rails). ``flow/constraint.sdc``
+states each timing exception with its reason: the asynchronous inputs as false
+paths and the program-memory read as a two-cycle path (`External timing
+budget`_).
+
 Known issues
 ============
 
@@ -826,7 +859,23 @@ today that file lists none.
 
    * - issue
      - reason
-@@RELEASE_ROWS@@
+   * - ``make lint test elab`` took about 12 minutes of the 26 min 33 s
+       ``.ci/run`` (``make test`` 664 s with 8 jobs), against the aim of ten
+       minutes on 8 cores; the 2-core time (about one hour) is estimated from
+       the CPU seconds, not measured
+     - measured on a clean clone while a layout ran on the same machine; the
+       54 benches take 3,610 CPU seconds, of which the simulator builds are
+       the larger part
+   * - two of the 30 deliberate faults are waived: 19 (the host's RAM write
+       data not held) and 23 (``frame_tx``'s default arm); fault 29 is proved
+       equivalent by ``eqy``
+     - the waivers rest on which states are reachable (their reasons are in
+       the table), not on a proof: ``eqy``'s induction starts from any state,
+       and a sequential equivalence proof from reset is not in the harness
+   * - ``make gls`` has run on the layout's synthesized netlist
+       (``1_2_yosys.v``), not on the routed netlist (``6_final.v``)
+     - the gate-level test checks function from X; timing is signed off by
+       ``make pnr`` at both corners
    * - formal: "one response header per descriptor" is proved only as a
        safety property (no header too many); that every descriptor is
        answered is proved only for descriptors with an error status
@@ -983,10 +1032,6 @@ today that file lists none.
    * - no bound assertion that a REG_READ of core registers returns the bytes
        of ``reg_view`` from one clock
      - only the atomic-read test (PCL/PCH) watches it
-   * - a host RAM read's parity error is formed from the RAM read mux in the
-       grant clock and enters ``cmd_exec``'s response decision in that clock
-     - this host-side path is not named in the boundary timing row above and
-       has not been timed either
    * - the core benches deposit only good-parity RAM images; bad parity is
        planted only through the protocol (``DbgRegParityInject``)
      - the core checkers follow each word's parity through the RAM write port

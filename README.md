@@ -22,11 +22,30 @@ outputs, lockstep comparator and sequencer pair) are described below.
 
 ## Release 1.0 status
 
-@@STATUS@@
+Release 1.0 of the sequencer: every feature of the specification is in the
+RTL and tested, and every release figure below meets its target, measured on
+this commit's RTL by the make target named beside it. `make pnr` takes
+`overseer_seq_top` to a clean layout at both corners; `make gls` runs the
+layout's synthesized netlist from X. The known-issues list at the end of
+`doc/verification.rst` names no data corruption and no hang; what it lists
+are test gaps, documented limits and the CI-time aim for `make lint test
+elab`, missed under load (below).
 
 | figure | target (specification) | measured | make target |
 |---|---|---|---|
-@@FIGURES@@
+| clocks per instruction | exactly 4, every class | 4 for byte, bit, literal, jump, return, skip, squashed slot, interrupt entry, fault; 9.216 MIPS | `make test` (`core_irq_banks1`) |
+| halt latency | within one instruction | at most 4 clocks from the request (Q1 4, Q2 3, Q3 2, Q4 1); HALT frame end to request at most 2 clocks | `make test` (`core_control_banks2`, `top_halt_latency`, `top_halt_banks16_sync`) |
+| glitch target | >= 99 % of frames with glitches up to 3/16 bit received, no corrupted frame executed | 1000 of 1000 frames (100 %), 0 corrupted frames executed, `BAUD_DIV` 20 | `make test` (`top_glitch_a` .. `d`) |
+| baud tolerance | +/-2 % | 265 of 265 characters at -2.01 % and at +2.00 % | `make test` (`uart_rx`) |
+| coverage | 90 % of lines and branches, every cover point | lines 99.9 % (1892 of 1893), branches 99.4 % (791 of 796), every file at least 99.1 % / 96.3 %; 48 of 48 cover points hit; 19 exclusions with reasons | `make coverage` |
+| formal | complete proofs of the key control properties | 17 of 17 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
+| mutants | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by `eqy`, 2 waived with reasons, 0 survived | `make mutants` |
+| setup / hold slack, slow corner (ss, 100 C, 1.60 V) | >= 0 at 27.127 ns | +5.384 ns / +0.715 ns | `make pnr` (`make pnr-report`) |
+| setup / hold slack, fast corner (ff, -40 C, 1.95 V) | >= 0 at 27.127 ns | +18.521 ns / +0.219 ns | `make pnr` (`make pnr-report`) |
+| routing | every net routed, no DRC or antenna violation | 15,769 of 15,769 nets, 0 DRC, 0 antenna | `make pnr` (`make pnr-report`) |
+| area, cells | - | 211,838 um^2 of standard cells (24,329 instances with taps, fill and diodes; 15,313 cells after synthesis) on a 808.9 x 808.9 um die | `make pnr` (`make pnr-report`) |
+| gate-level test | netlist from X: control outputs known after reset, INFO, PROG_WRITE + RUN, MMIO write on the pins, HALT, STATUS | passes on the layout's synthesized netlist | `make gls` |
+| CI time, 8 cores | ten minutes for `lint test elab`, thirty in all | `.ci/run` 26 min 33 s in all on a clean clone with an empty HOME, `make test` 11 min 4 s of it, while a layout ran beside it | `.ci/run` |
 
 ## What works
 
@@ -120,7 +139,16 @@ one by one:
 | `make gls` | one top-level test of the flow's synthesized netlist (`GLS_NETLIST`, default the flow's `1_2_yosys.v`) in Icarus with the kit's cell models, from X: every control output and every reset flop known after reset, then INFO, PROG_WRITE, RUN, MMIO writes on the pins, HALT, STATUS against the frame model; outside CI. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 
-@@CITIME@@
+CI time. `.ci/run` on a clean clone, with an empty HOME, on this machine
+(8 cores) took 26 min 33 s (rc 0), while a layout (`make pnr`) ran beside it
+for most of that time: `make test` 664 s with 8 jobs (54 benches, 3,610 CPU
+seconds), `make mutants` with 4 jobs about 14 minutes, `make lint`,
+`make elab`, `make coverage` and `make formal` about 1.5 minutes together.
+So `make lint test elab` took about 12 minutes, against the aim of ten; the
+known issues say so. On a 2-core machine the same run is estimated (from the
+CPU seconds, not measured) at about one hour, inside CI's 120-minute limit.
+`tests/run.py` prints each bench's wall and CPU seconds and simulated time
+(also in `build/sim/timings.txt`).
 
 ## Layout
 
