@@ -23,13 +23,13 @@ outputs, lockstep comparator and sequencer pair) are described below.
 ## Release 1.0 status
 
 Release 1.0 of the sequencer: every feature of the specification is in the
-RTL and tested, and every release figure below meets its target, measured on
-this commit's RTL by the make target named beside it. `make pnr` takes
+RTL and tested, and every release figure below meets its target except the
+ten-minute CI aim for `make lint test elab`, each measured on this commit's
+RTL by the make target named beside it. `make pnr` takes
 `overseer_seq_top` to a clean layout at both corners; `make gls` runs the
 layout's synthesized netlist from X. The known-issues list at the end of
 `doc/verification.rst` names no data corruption and no hang; what it lists
-are test gaps, documented limits and the CI-time aim for `make lint test
-elab`, missed under load (below).
+are test gaps, documented limits and that CI-time miss (below).
 
 | figure | target (specification) | measured | make target |
 |---|---|---|---|
