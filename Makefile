@@ -137,6 +137,7 @@ MUTANT_JOBS ?= 4
 
 mutants:
 	$(PYTHON) scripts/mutants.py --jobs $(MUTANT_JOBS)
+	$(PYTHON) scripts/mutants.py --companions --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf build

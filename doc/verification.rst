@@ -751,8 +751,8 @@ below) plants 30 one-line faults in the RTL, one at a time, each in
 a copy of the tree under ``build/mutants/<n>/``; the product is never
 modified.
 
-* Candidates: the statements of the design files of ``rtl/overseer_seq.f``
-  (a companion block adds its file list); not the package, the interfaces,
+* Candidates: the statements of the design files of ``rtl/overseer_seq.f``;
+  not the package, the interfaces,
   the checkers, declarations, comments, generate-time parameter checks,
   observation points (``obs_*``) and lint sinks (``unused_*``). Assignments in
   a reset branch are left out too: a wrong reset value of a register that is
@@ -784,6 +784,16 @@ modified.
   may be waived (``WAIVED``), each with its reason.
 
 .. include:: mutants.rst
+
+The companion blocks have a draw of their own (``scripts/mutants.py
+--companions``, run by ``make mutants`` after the sequencer's): 5 control and
+5 datapath lines from the design files of the watchdog, the bridge, the
+input capture, the safe-state driver and the lockstep comparator and pair
+(their packages, interfaces and the library wrappers they share with the
+sequencer left out), the same seed, operators and rules, each fault run on
+its block's unit bench, with no waiver.
+
+.. include:: mutants_companion.rst
 
 Gate-level simulation
 =====================
@@ -829,6 +839,7 @@ glitch target                           1000 of 1000 frames, 0 corrupted execute
 coverage                                lines 99.9 %, branches 99.4 %, 48 of 48 points   ``make coverage``
 formal                                  17 of 17 tasks PASS                              ``make formal``
 mutants                                 27 killed, 1 equivalent, 2 waived, 0 survived    ``make mutants``
+mutants, companion blocks               10 of 10 killed                                  ``make mutants``
 slow corner setup / hold slack          +5.384 ns / +0.715 ns at 27.127 ns               ``make pnr``
 fast corner setup / hold slack          +18.521 ns / +0.219 ns                           ``make pnr``
 routing                                 15,769 of 15,769 nets, 0 DRC, 0 antenna          ``make pnr``
@@ -924,11 +935,10 @@ today that file lists none.
        control files
      - a change to a test alone needs a new ``make test`` before
        ``make coverage`` means anything
-   * - the mutation draw covers the sequencer's design files only; the
-       companion blocks' file lists are not in it yet
-     - each block's list and its unit benches are added to
-       ``scripts/mutants.py`` (``FILE_LISTS``, ``BENCH_OF``) before its
-       release
+   * - the companion blocks' mutation draw has 10 faults across five blocks,
+       about two a block
+     - it is separate from the sequencer's draw of 30 so that that draw and its
+       table stay as they are; a larger draw per block is a later extension
    * - the control/datapath split of the mutation candidates comes from file
        and signal-name rules, not from a review of each line; a status bit
        or a mux select can land in either class

@@ -39,7 +39,7 @@ are test gaps, documented limits and that CI-time miss (below).
 | baud tolerance | +/-2 % | 265 of 265 characters at -2.01 % and at +2.00 % | `make test` (`uart_rx`) |
 | coverage | 90 % of lines and branches, every cover point | lines 99.9 % (1892 of 1893), branches 99.4 % (791 of 796), every file at least 99.1 % / 96.3 %; 48 of 48 cover points hit; 19 exclusions with reasons | `make coverage` |
 | formal | complete proofs of the key control properties | 17 of 17 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
-| mutants | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by `eqy`, 2 waived with reasons, 0 survived | `make mutants` |
+| mutants | 30 one-line faults, at most two waived | sequencer: 27 killed, 1 proved equivalent by `eqy`, 2 waived with reasons, 0 survived; companion blocks' own draw: 10 of 10 killed | `make mutants` |
 | setup / hold slack, slow corner (ss, 100 C, 1.60 V) | >= 0 at 27.127 ns | +5.384 ns / +0.715 ns | `make pnr` (`make pnr-report`) |
 | setup / hold slack, fast corner (ff, -40 C, 1.95 V) | >= 0 at 27.127 ns | +18.521 ns / +0.219 ns | `make pnr` (`make pnr-report`) |
 | routing | every net routed, no DRC or antenna violation | 15,769 of 15,769 nets, 0 DRC, 0 antenna | `make pnr` (`make pnr-report`) |
@@ -99,9 +99,10 @@ does not change for them.
 | lockstep sequencer pair | `overseer_seq_lockstep` | `rtl/lockstep/seq_lockstep.f`, `rtl/lockstep/seq_check.f` | two `overseer_seq_top` copies, the shadow `DELAY` clocks behind on one synchronized input stage; only the master drives the pins; every output compared in five groups |
 
 Each block is in `make lint`, `make test`, `make elab`, `make coverage`
-(through its benches' file lists) and `make formal` (its proofs under
-`formal/<block>/`). Not yet: the blocks are outside the `make mutants` draw
-and outside `make pnr`. Their benches (`tests/wdt/`, `tests/bridge/`,
+(through its benches' file lists), `make formal` (its proofs under
+`formal/<block>/`) and `make mutants` (a draw of its own, 10 faults over the
+five blocks, `doc/mutants_companion.rst`). Not yet: `make pnr` lays out the
+sequencer only. Their benches (`tests/wdt/`, `tests/bridge/`,
 `tests/icap/`, `tests/safe_out/`, `tests/lockstep/`) compare every output with
 the block's model clock by clock; the system benches (`tests/system/`,
 `tests/icap_system/`) run sequencer programs that reach the blocks through
@@ -133,7 +134,7 @@ one by one:
 | `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory; and synthesizes the lockstep pair with both copies kept apart, printing their cell counts. |
 | `make coverage` | line and branch coverage of the design RTL (no checkers, harnesses or benches), merged over every bench of the last `make test`, whole and per file, and the test plan's cover points; fails below 90 %, on an unhit cover point not named in the known issues, and on missing, stale or unparsed data. Report in `build/coverage/report.txt`. |
 | `make formal` | every task of every `formal/**/*.sby` with SymbiYosys (k-induction or PDR), four at a time; fails on any status but PASS and on a file without a prove task. |
-| `make mutants` | 30 deliberate one-line RTL faults, each applied to a copy of the tree under `build/mutants/` and run against its bench (`MUTANT_JOBS`, default 4); writes the generated table `doc/mutants.rst`; fails on a survivor that is neither proved equivalent by `eqy` nor waived (two at most, each with its reason) and on a run that cannot be judged. |
+| `make mutants` | 30 deliberate one-line RTL faults in the sequencer and 10 in the companion blocks, each applied to a copy of the tree under `build/mutants/` (`build/mutants_companion/`) and run against its bench (`MUTANT_JOBS`, default 4); writes the generated tables `doc/mutants.rst` and `doc/mutants_companion.rst`; fails on a survivor that is neither proved equivalent by `eqy` nor waived (two at most, each with its reason) and on a run that cannot be judged. |
 | `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` and `flow/constraint.sdc` (needs `$FLOW_HOME`), then `make pnr-report`; outside CI. |
 | `make pnr-report` | reads the finished layout's reports: cells, area, worst setup and hold slack at the slow and fast corners, routed nets, router DRC and antenna counts; fails on a missing or unreadable report and on any missed target. |
 | `make gls` | one top-level test of the flow's synthesized netlist (`GLS_NETLIST`, default the flow's `1_2_yosys.v`) in Icarus with the kit's cell models, from X: every control output and every reset flop known after reset, then INFO, PROG_WRITE, RUN, MMIO writes on the pins, HALT, STATUS against the frame model; outside CI. |
