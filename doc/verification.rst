@@ -734,14 +734,12 @@ target          checks
 ==============  ===================================================================================
 
 
-CI (``.ci/run``) installs the pinned Python packages and runs ``make lint test
-elab coverage`` (``coverage`` after ``test``, whose data it reads), aiming at
-ten minutes for ``lint test elab``, then ``make formal``, then ``make mutants``
-with ``MUTANT_JOBS`` = 4 (it checks for ``eqy``, ``shuf``, ``openssl`` and
-``git`` first); the measured times are in the README. ``make mutants`` took
-19 min 29 s on this 8-core machine under a load of 25 to 35, with 56 min of CPU
-time (user and system), so about half an hour on 2 idle cores (estimated from
-the CPU time, not measured).
+CI (``.ci/run``) installs the pinned Python packages, checks the tools, and
+runs ``make lint test elab coverage formal mutants`` (``coverage`` after
+``test``, whose data it reads; ``mutants`` with ``MUTANT_JOBS`` = 4), aiming
+at ten minutes for ``lint test elab`` and thirty in all. Measured on a clean
+clone on this machine (8 cores): 22 min 51 s in all, of which ``make lint``
+13 s, ``make test`` 489 s and ``make elab`` 21 s (the README gives the rest).
 
 Mutation faults
 ===============
@@ -870,13 +868,10 @@ today that file lists none.
 
    * - issue
      - reason
-   * - ``make lint test elab`` took about 12 minutes of the 26 min 33 s
-       ``.ci/run`` (``make test`` 664 s with 8 jobs), against the aim of ten
-       minutes on 8 cores; the 2-core time (about one hour) is estimated from
+   * - the 2-core time of ``.ci/run`` (about one hour) is estimated from
        the CPU seconds, not measured
-     - measured on a clean clone while a layout ran on the same machine; the
-       54 benches take 3,610 CPU seconds, of which the simulator builds are
-       the larger part
+     - this machine has 8 cores; on it ``.ci/run`` took 22 min 51 s, of which
+       ``make lint test elab`` 8 min 43 s
    * - two of the 30 deliberate faults are waived: 19 (the host's RAM write
        data not held) and 23 (``frame_tx``'s default arm); fault 29 is proved
        equivalent by ``eqy``

@@ -23,13 +23,12 @@ outputs, lockstep comparator and sequencer pair) are described below.
 ## Release 1.0 status
 
 Release 1.0 of the sequencer: every feature of the specification is in the
-RTL and tested, and every release figure below meets its target except the
-ten-minute CI aim for `make lint test elab`, each measured on this commit's
-RTL by the make target named beside it. `make pnr` takes
+RTL and tested, and every release figure below meets its target, each
+measured on this commit's RTL by the make target named beside it. `make pnr` takes
 `overseer_seq_top` to a clean layout at both corners; `make gls` runs the
 layout's synthesized netlist from X. The known-issues list at the end of
 `doc/verification.rst` names no data corruption and no hang; what it lists
-are test gaps, documented limits and that CI-time miss (below).
+are test gaps and documented limits.
 
 | figure | target (specification) | measured | make target |
 |---|---|---|---|
@@ -45,7 +44,7 @@ are test gaps, documented limits and that CI-time miss (below).
 | routing | every net routed, no DRC or antenna violation | 15,769 of 15,769 nets, 0 DRC, 0 antenna | `make pnr` (`make pnr-report`) |
 | area, cells | - | 211,838 um^2 of standard cells (24,329 instances with taps, fill and diodes; 15,313 cells after synthesis) on a 808.9 x 808.9 um die | `make pnr` (`make pnr-report`) |
 | gate-level test | netlist from X: control outputs known after reset, INFO, PROG_WRITE + RUN, MMIO write on the pins, HALT, STATUS | passes on the layout's synthesized netlist | `make gls` |
-| CI time, 8 cores | ten minutes for `lint test elab`, thirty in all | `.ci/run` 26 min 33 s in all on a clean clone with an empty HOME, `make test` 11 min 4 s of it, while a layout ran beside it | `.ci/run` |
+| CI time, 8 cores | ten minutes for `lint test elab`, thirty in all | `.ci/run` 22 min 51 s in all on a clean clone with an empty HOME; `make lint` 13 s, `make test` 489 s, `make elab` 21 s: 8 min 43 s for the three | `.ci/run` |
 
 ## What works
 
@@ -141,13 +140,14 @@ one by one:
 | `make format` | rewrites every `.sv` file in Verible's format. |
 
 CI time. `.ci/run` on a clean clone, with an empty HOME, on this machine
-(8 cores) took 26 min 33 s (rc 0), while a layout (`make pnr`) ran beside it
-for most of that time: `make test` 664 s with 8 jobs (54 benches, 3,610 CPU
-seconds), `make mutants` with 4 jobs about 14 minutes, `make lint`,
-`make elab`, `make coverage` and `make formal` about 1.5 minutes together.
-So `make lint test elab` took about 12 minutes, against the aim of ten; the
-known issues say so. On a 2-core machine the same run is estimated (from the
-CPU seconds, not measured) at about one hour, inside CI's 120-minute limit.
+(8 cores, otherwise idle) took 22 min 51 s (rc 0): `make test` 489 s with 8
+jobs (54 benches, 3,711 CPU seconds), `make lint` 13 s and `make elab` 21 s
+(timed apart on the same tree), so 8 min 43 s for `make lint test elab`;
+`make coverage` and `make formal` under a minute together, and `make mutants`
+with 4 jobs (30 sequencer and 10 companion faults) most of the rest, about
+13 minutes. An earlier run of the same targets with a layout beside it took
+26 min 33 s. On a 2-core machine the run is estimated (from the CPU seconds,
+not measured) at about one hour, inside CI's 120-minute limit.
 `tests/run.py` prints each bench's wall and CPU seconds and simulated time
 (also in `build/sim/timings.txt`).
 
