@@ -24,6 +24,9 @@ block                       does                                       chapter
 ``lockstep_cmp``,           compares two copies of a block, one        `Lockstep comparator`_
 ``overseer_seq_lockstep``   delayed, in groups, with a self-test; the
                             pair of sequencers built on it
+``overseer_rom_scrub``      program-memory bus shim: CRC-32 passes     `Program-memory CRC scrubber`_
+                            over the memory in the core's idle Q3/Q4
+                            clocks, compared with a reference
 ==========================  =========================================  ==========================
 
 Register port
@@ -37,7 +40,7 @@ block's ``clk``. The block is the port's *slave*; the master is
 signal          width  direction   meaning
 ==============  =====  ==========  ===================================================
 ``addr``        4..6   to slave    register address; the width ``ADDR_WIDTH`` is the
-                                   block's (the watchdog uses 4)
+                                   block's (the watchdog uses 5)
 ``wdata``       8      to slave    write data, valid with ``write``
 ``write``       1      to slave    write strobe: one clock = one write
 ``read``        1      to slave    read strobe: one clock = one read
@@ -105,16 +108,21 @@ Clock-domain crossings
 The library holds every synchronizing structure; a block instantiates them
 and writes none of its own.
 
-=================  ================================================================
-wrapper            use
-=================  ================================================================
-``sync_2ff``       a level (1 or more independent bits) into a clock domain
-``reset_sync``     an asynchronous reset, asserted at once, released after two
-                   clocks of the domain
-``cdc_handshake``  a word from one domain to another with a four-phase
-                   request/acknowledge handshake, each direction through a
-                   ``sync_2ff``
-=================  ================================================================
+=====================  ================================================================
+wrapper                use
+=====================  ================================================================
+``sync_2ff``           a level (1 or more independent bits) into a clock domain
+``reset_sync``         an asynchronous reset, asserted at once, released after two
+                       clocks of the domain
+``cdc_handshake``      a word from one domain to another with a four-phase
+                       request/acknowledge handshake, each direction through a
+                       ``sync_2ff``
+``async_pulse_catch``  an asynchronous active-low pulse of any width: a capture flop
+                       with an asynchronous set from the pin, then a ``sync_2ff``;
+                       cleared synchronously once the user holds the request (the
+                       safe-state driver's latched safe request). The one place in
+                       the design with an asynchronous set
+=====================  ================================================================
 
 cdc_handshake
 -------------

@@ -51,4 +51,5 @@ Where this specification departs from a reference document it says so
 .. include:: wdt.rst
 .. include:: icap.rst
 .. include:: lockstep.rst
+.. include:: rom_scrub.rst
 .. include:: verification.rst
