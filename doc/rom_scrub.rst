@@ -253,10 +253,11 @@ memory keeps exactly that budget, and the shim's own paths are:
 =================================================  ==============================================
 path                                               budget
 =================================================  ==============================================
-``rom_addr``, ``rom_re``, ``rom_we``,              combinational, at most 0.125 P (3.391 ns)
+``rom_addr``, ``rom_re``, ``rom_we``,              combinational, at most 0.25 P (6.782 ns)
 ``rom_wdata``, ``core_running`` to ``mem_addr``,
 ``mem_re``, ``mem_we``, ``mem_wdata``
 ``mem_data`` to ``rom_data``                       a wire through the block, at most 0.125 P
+                                                   (3.391 ns)
 ``clk`` to ``mem_addr``, ``mem_re`` (stolen        valid 0.75 P after the edge that starts the
 read)                                              read (T = Q3), as for the sequencer
 ``mem_data`` to the word register                  arrives 1.25 P after the edge that starts the
@@ -265,16 +266,18 @@ register port                                      0.25 P outside the block, as 
                                                    block
 =================================================  ==============================================
 
-So the shim takes 0.125 P of the sequencer's program-memory budget in each
-direction: with the shim in front, the sequencer's ``rom_addr``, ``rom_re``,
-``rom_we``, ``rom_wdata`` and ``core_running`` must be valid at its pins
-0.625 P after the edge (instead of 0.75 P), and ``rom_data`` reaches it
-1.375 P after the edge (instead of 1.25 P), which leaves 0.625 P to its
-capture at the end of the second clock. The memory still has 0.5 P
-(13.6 ns) of access time if asynchronous and 0.25 P (6.8 ns) of
-clock-to-output if synchronous, for the fetch, the host's read and the
-stolen read alike. The sequencer drives all five signals from registers
-behind at most one multiplexer.
+So the shim takes 0.25 P of the sequencer's program-memory budget towards the
+memory and 0.125 P back: with the shim in front, the sequencer's
+``rom_addr``, ``rom_re``, ``rom_we``, ``rom_wdata`` and ``core_running`` must
+be valid at its pins 0.5 P after the edge (instead of 0.75 P), and
+``rom_data`` reaches it 1.375 P after the edge (instead of 1.25 P), which
+leaves 0.625 P to its capture at the end of the second clock. The select
+path (``rom_re`` to the select of eleven address and one read-enable
+multiplexers) is the reason for the larger share towards the memory. The
+memory still has 0.5 P (13.6 ns) of access time if asynchronous and 0.25 P
+(6.8 ns) of clock-to-output if synchronous, for the fetch, the host's read
+and the stolen read alike. The sequencer drives all five signals from
+registers behind at most one multiplexer.
 
 Hold: the shim switches ``mem_addr`` to its own address right after the
 edge that ends Q2, the edge at which the sequencer samples ``rom_data``.
@@ -477,7 +480,8 @@ for one clock. At the edge ending the clock with END_STAGE = 1 (the
 
 * RESULT := F; PASS_COUNT := PASS_COUNT + 1 (16 bits, wrapping from 0xFFFF
   to 0); DONE := 1;
-* if LEARN is armed in that clock: REF := F and LEARN := 0, with no compare;
+* if LEARN is armed in that clock: REF := F and LEARN := 0, with no compare
+  (a REF byte write in that same clock is overridden: all of REF takes F);
   otherwise, if F /= REF (REF of that clock): MISMATCH := 1;
 * C := 0xFFFFFFFF; END_STAGE := 0;
 * ``pass_done`` = 1 in the clock after the result edge, and only then.
@@ -532,8 +536,9 @@ LEARN and LOCK
 * LOCK (CTRL write with bit 7 = 1) sets LOCK at the write's edge until
   reset. From the clock after that edge REF, START, END, GAP and CONT ignore
   writes, a LEARN write is ignored, a LEARN still armed is dropped at that
-  same edge (a result edge at that edge still learns), and ERROR can no
-  longer be cleared. SINGLE and SELFTEST still act while locked.
+  same edge (a result edge at that edge still learns; a CTRL write with both
+  LEARN and LOCK leaves LEARN disarmed), and ERROR can no longer be cleared.
+  SINGLE and SELFTEST still act while locked.
 
 Program loads
 =============
@@ -654,8 +659,11 @@ SymbiYosys proves on ``overseer_rom_scrub`` itself, with every input free
 after an initial reset (``formal/rom_scrub``), that SELECT is never 1 in a
 fetch clock (``rom_re`` = 1) or in the clock after it, that no memory pin
 leaves the sequencer's value in such a clock, and that a cut word never
-enters C. Each proven property is also a concurrent assertion in the bound
-checkers.
+enters C (``rom_scrub_select.sby``, ``rom_scrub_cut.sby``); and that LOCK
+never falls, freezes REF, START, END, GAP and CONT, and keeps ERROR, with
+``crc_error`` = (ERROR /= 0) (``rom_scrub_lock.sby``). All three are
+k-induction proofs. Each proven property is also a concurrent assertion in
+the bound checkers.
 
 Tests (from this chapter)
 =========================
@@ -671,3 +679,45 @@ reset in operation; throughput, measured.
 
 Known issues
 ============
+
+* The timing budget is this chapter's; no layout has checked it. The block
+  has not been through ``make pnr``, and the sequencer's own layout constrains
+  its program-memory outputs at 0.75 P (a quarter period outside), not at the
+  0.5 P that the shim needs in front of it. The 0.25 P share of the select
+  path comes from a timing estimate of the synthesized block at the slow
+  corner (about 3.5 ns from ``rom_re`` to ``mem_addr`` before buffering),
+  not from a layout.
+* Hold at the edge that ends Q2 (and Q4) rests on the shim's clock-to-output
+  and the memory's output hold time, since the shim changes ``mem_addr``
+  right after the sequencer's sampling edge; no layout of the pair checks it.
+* No word is read while the core is halted: a debugger session, a fault or a
+  boot strap that keeps the core halted leaves the memory unchecked, and a
+  pass progresses only with a running core (one word per completed slot).
+* A word corrupted just after the pass read it is found only at the end of
+  the next pass: up to 2 x 4 x (N + G) clocks of running core (16,384 clocks,
+  0.44 ms, for the whole memory with G = 0), plus any halted time.
+* The compare is made once per pass: neither the address of a bad word nor
+  the pass that failed is recorded. Only START..END is checked.
+* The check covers the memory and its pins up to the shim, not the
+  ``rom_data`` path from the shim to the sequencer.
+* REF is 0 after reset: a pass started before REF is written or learned
+  mismatches and latches ERROR.
+* PASS_COUNT wraps after 65,536 passes (14.6 s of continuous full passes with
+  G = 0). GAP is at most 65,535 slots (7.1 ms at 9.216 MIPS); longer pauses
+  need single passes started by a program.
+* START, END, GAP and REF are written one byte at a time: a pass that starts
+  between the two byte writes of START or END takes a mixed value, and a
+  START > END between them refuses a SINGLE. Write the range with CONT = 0
+  while S = IDLE.
+* A self-test in a learning pass stores a wrong REF; a self-test while
+  locked latches ERROR until reset (`Self-test inversion`_).
+* The slot tracker relies on the sequencer's fetch pattern (``rom_re`` in Q1
+  only, four clocks a slot, ``core_running`` registered on ``clk``); another
+  master on these pins gets no stolen reads in clocks that do not fit it,
+  but the select rule still holds.
+* The proofs show the select rule, the cut-word rule and LOCK/ERROR on the
+  block with every input free; the CRC value itself is checked by
+  simulation only, against ``binascii.crc32``.
+* No bench of this block is in ``make test`` yet: the statements above are
+  checked by lint, elaboration, the bound checkers' compilation and the
+  three proofs.

@@ -28,6 +28,7 @@ foreach {top list params} {
   lockstep_cmp rtl/lockstep/lockstep.f {}
   lockstep_cmp rtl/lockstep/lockstep.f {-GGROUPS=1 -GDELAY=1 -GGROUP_WIDTHS=1}
   overseer_seq_lockstep rtl/lockstep/seq_lockstep.f {}
+  overseer_rom_scrub rtl/rom_scrub/rom_scrub.f {}
 } {
   design -reset
   read_slang --top $top -f $list {*}$params

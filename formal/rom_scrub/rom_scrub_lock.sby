@@ -1,0 +1,30 @@
+# LOCK and ERROR on overseer_rom_scrub: LOCK never falls and freezes REF, the
+# range, the gap and the mode; a locked ERROR is never cleared; crc_error is
+# ERROR /= 0: k-induction with every input free after an initial reset. Run
+# from this directory: sby -f rom_scrub_lock.sby
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top overseer_rom_scrub reg_port_pkg.sv reg_port_if.sv reset_sync.sv rom_scrub_pkg.sv rom_scrub_read_if.sv rom_scrub_cfg_if.sv rom_scrub_crc_if.sv rom_scrub_slot.sv rom_scrub_pass.sv rom_scrub_crc.sv rom_scrub_regs.sv overseer_rom_scrub.sv rom_scrub_lock_props.sv rom_scrub_lock_bind.sv
+prep -top overseer_rom_scrub
+
+[files]
+../../rtl/regport/reg_port_pkg.sv
+../../rtl/regport/reg_port_if.sv
+../../rtl/lib/reset_sync.sv
+../../rtl/rom_scrub/rom_scrub_pkg.sv
+../../rtl/rom_scrub/rom_scrub_read_if.sv
+../../rtl/rom_scrub/rom_scrub_cfg_if.sv
+../../rtl/rom_scrub/rom_scrub_crc_if.sv
+../../rtl/rom_scrub/rom_scrub_slot.sv
+../../rtl/rom_scrub/rom_scrub_pass.sv
+../../rtl/rom_scrub/rom_scrub_crc.sv
+../../rtl/rom_scrub/rom_scrub_regs.sv
+../../rtl/rom_scrub/overseer_rom_scrub.sv
+rom_scrub_lock_props.sv
+rom_scrub_lock_bind.sv
