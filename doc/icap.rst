@@ -392,7 +392,7 @@ to EVENT_4, back to back, no other access      (7.3728 M events/s at 36.864 MHz)
 =============================================  =================================
 
 With the five-read loop, events every 5 clocks are all stored with
-EVENT_COUNT never above 2 and EVENT_LOST 0; events every 4 clocks fill the
+EVENT_COUNT at most 1 and EVENT_LOST 0; events every 4 clocks fill the
 FIFO, by one entry per 20 clocks, until it drops events. The tests measure
 and print the highest event rate at which none is dropped under the
 five-read loop. A program on the sequencer, through ``mmio_bridge``, reads
@@ -521,9 +521,10 @@ Checkers and formal
 
 ``overseer_icap_checker`` (bound to ``overseer_icap``), ``icap_regs_checker``
 (bound to ``icap_regs``), ``icap_debounce_checker`` (bound to
-``icap_debounce``), ``icap_fifo_checker`` (bound to ``icap_fifo``),
-``ram_1rnw_flop_checker`` (bound to ``ram_1rnw_flop``) and the register port
-checker assert, among others:
+``icap_debounce``), ``icap_fifo_checker`` and ``ram_1rnw_flop_checker``
+(both bound to ``icap_fifo``, the latter on its use of the RAM wrapper, which
+has no reset of its own) and the register port checker assert, among
+others:
 
 * no interrupt without a capture: ``irq[n]`` implies PENDING[n] and MASK[n];
   PENDING[n] rises only at an edge that loads CAP_n, and FULL[n] is 1 then;
@@ -550,7 +551,7 @@ checker assert, among others:
   entry still held, unchanged;
 * ``event_irq`` = (EVENT_COUNT /= 0) and EVENT_MASK[0] in every clock;
 * ``ram_1rnw_flop``: the enabled write ports of one clock address distinct
-  words inside the RAM.
+  words (its ``DEPTH`` is a power of two, so every address is a word).
 
 All of these except the timebase, synchronizer, scoreboard and RAM-wrapper
 properties are also proved by SymbiYosys on ``overseer_icap``

@@ -3,5 +3,7 @@
 rtl/icap/check/icap_timebase_checker.sv
 rtl/icap/check/icap_debounce_checker.sv
 rtl/icap/check/icap_regs_checker.sv
+rtl/icap/check/icap_fifo_checker.sv
+rtl/lib/check/ram_1rnw_flop_checker.sv
 rtl/icap/check/overseer_icap_checker.sv
 rtl/icap/check/icap_binds.sv

@@ -1,5 +1,6 @@
 // icap_chan_if: per-channel configuration from the register file to the
-// debouncers, and the accepted levels and edge events back.
+// debouncers, and the accepted levels and edge events back (the events also
+// to the FIFO).
 interface icap_chan_if #(
     parameter int unsigned CHANNELS = 4
 );
@@ -25,6 +26,7 @@ interface icap_chan_if #(
       output event_valid,
       output event_level
   );
+  modport fifo(input event_valid, input event_level);
   modport monitor(
       input chan_config,
       input debounce_ticks,

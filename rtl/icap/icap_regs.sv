@@ -1,18 +1,21 @@
 // icap_regs: register file of overseer_icap: configuration, captures with
-// FULL and OVERRUN, PENDING and MASK, the interrupt flops and the high-byte
-// latches that make 16-bit reads atomic.
+// FULL and OVERRUN, PENDING and MASK, the interrupt flops, the latches that
+// make multi-byte reads atomic, and the event FIFO's registers and commands.
 module icap_regs
   import reg_port_pkg::*;
   import icap_pkg::*;
 #(
-    parameter int unsigned CHANNELS = 4
+    parameter int unsigned CHANNELS = 4,
+    parameter int unsigned EVENT_DEPTH = 16
 ) (
     input  logic                                clk,
     input  logic                                rst,
            reg_port_if.slave                    port,
            icap_timebase_if.regs                timebase,
            icap_chan_if.regs                    chan,
-    output logic                 [CHANNELS-1:0] irq
+           icap_fifo_if.regs                    fifo,
+    output logic                 [CHANNELS-1:0] irq,
+    output logic                                event_irq
 );
 
   logic         [PrescaleWidth-1:0]                    prescale_q;
@@ -23,10 +26,14 @@ module icap_regs
   logic         [     CHANNELS-1:0]                    full_q;
   logic         [     CHANNELS-1:0]                    overrun_q;
   logic         [     CHANNELS-1:0]                    cap_level_q;
-  logic         [     CHANNELS-1:0][    TimeWidth-1:0] cap_q;
+  logic         [     CHANNELS-1:0][ CaptureWidth-1:0] cap_q;
   logic         [     CHANNELS-1:0][ RegDataWidth-1:0] cap_hi_q;
-  logic         [ RegDataWidth-1:0]                    time_hi_q;
+  logic         [    TimeWidth-1:8]                    time_high_q;
   logic         [     CHANNELS-1:0]                    irq_q;
+  logic                                                event_mask_q;
+  logic         [    TimeWidth-1:0]                    time_set_q;
+  logic         [    TimeWidth-1:0]                    entry_latch_q;
+  logic                                                event_irq_q;
 
   logic         [     CHANNELS-1:0]                    write_config;
   logic         [     CHANNELS-1:0]                    write_debounce;
@@ -38,6 +45,9 @@ module icap_regs
   logic         [     CHANNELS-1:0]                    overrun_set;
   logic         [     CHANNELS-1:0]                    mask_next;
   logic         [     CHANNELS-1:0]                    pending_next;
+  logic                                                event0_read;
+  logic                                                command_write;
+  logic                                                event_mask_next;
   logic         [ RegDataWidth-1:0]                    read_mux;
 
   always_comb begin
@@ -60,6 +70,15 @@ module icap_regs
   assign mask_next = (port.write && (port.addr == RegMask)) ? port.wdata[CHANNELS-1:0] : mask_q;
   assign pending_next = (pending_q & ~ack_bits) | capture_load;
 
+  // Event FIFO: an EVENT_0 read pops the oldest entry; COMMAND bits act once.
+  assign event0_read = port.read && (port.addr == RegEvent0);
+  assign command_write = port.write && (port.addr == RegCommand);
+  assign fifo.pop_request = event0_read;
+  assign fifo.clear = command_write && port.wdata[CmdFifoClearBit];
+  assign fifo.lost_clear = command_write && port.wdata[CmdLostClearBit];
+  assign timebase.time_load = command_write && port.wdata[CmdTimeLoadBit];
+  assign event_mask_next = (port.write && (port.addr == RegEventMask)) ? port.wdata[0] : event_mask_q;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       prescale_q  <= '0;
@@ -72,7 +91,7 @@ module icap_regs
       cap_level_q <= '0;
       cap_q       <= '0;
       cap_hi_q    <= '0;
-      time_hi_q   <= '0;
+      time_high_q <= '0;
       irq_q       <= '0;
     end else begin
       if (port.write && (port.addr == RegPrescaleLo)) begin
@@ -81,8 +100,9 @@ module icap_regs
       if (port.write && (port.addr == RegPrescaleHi)) begin
         prescale_q[15:8] <= port.wdata;
       end
+      // TIME_LO latches the other three bytes, so TIME reads as one value.
       if (port.read && (port.addr == RegTimeLo)) begin
-        time_hi_q <= timebase.time_value[15:8];
+        time_high_q <= timebase.time_value[TimeWidth-1:8];
       end
       mask_q    <= mask_next;
       pending_q <= pending_next;
@@ -102,10 +122,39 @@ module icap_regs
           cap_hi_q[n] <= cap_q[n][15:8];
         end
         if (capture_load[n]) begin
-          cap_q[n]       <= timebase.time_value;
+          cap_q[n]       <= timebase.time_value[CaptureWidth-1:0];
           cap_level_q[n] <= chan.event_level[n];
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      event_mask_q  <= 1'b0;
+      time_set_q    <= '0;
+      entry_latch_q <= '0;
+      event_irq_q   <= 1'b0;
+    end else begin
+      event_mask_q <= event_mask_next;
+      if (port.write && (port.addr == RegTimeSet0)) begin
+        time_set_q[7:0] <= port.wdata;
+      end
+      if (port.write && (port.addr == RegTimeSet1)) begin
+        time_set_q[15:8] <= port.wdata;
+      end
+      if (port.write && (port.addr == RegTimeSet2)) begin
+        time_set_q[23:16] <= port.wdata;
+      end
+      if (port.write && (port.addr == RegTimeSet3)) begin
+        time_set_q[31:24] <= port.wdata;
+      end
+      // The popped entry's timestamp, so its four bytes come from one event;
+      // the head is all zero when the FIFO is empty.
+      if (event0_read) begin
+        entry_latch_q <= fifo.head.timestamp;
+      end
+      event_irq_q <= fifo.not_empty_next && event_mask_next;
     end
   end
 
@@ -117,13 +166,28 @@ module icap_regs
       RegPrescaleLo: read_mux = prescale_q[7:0];
       RegPrescaleHi: read_mux = prescale_q[15:8];
       RegTimeLo:     read_mux = timebase.time_value[7:0];
-      RegTimeHi:     read_mux = time_hi_q;
+      RegTimeHi:     read_mux = time_high_q[15:8];
+      RegTime2:      read_mux = time_high_q[23:16];
+      RegTime3:      read_mux = time_high_q[31:24];
       RegPending:    read_mux = RegDataWidth'(pending_q);
       RegMask:       read_mux = RegDataWidth'(mask_q);
       RegFull:       read_mux = RegDataWidth'(full_q);
       RegOverrun:    read_mux = RegDataWidth'(overrun_q);
       RegCapLevel:   read_mux = RegDataWidth'(cap_level_q);
       RegLevel:      read_mux = RegDataWidth'(chan.level);
+      RegEvent0:     read_mux = event0_byte(fifo.not_empty, fifo.head.level, fifo.head.channel);
+      RegEvent1:     read_mux = entry_latch_q[7:0];
+      RegEvent2:     read_mux = entry_latch_q[15:8];
+      RegEvent3:     read_mux = entry_latch_q[23:16];
+      RegEvent4:     read_mux = entry_latch_q[31:24];
+      RegEventCount: read_mux = RegDataWidth'(fifo.count);
+      RegEventLost:  read_mux = fifo.lost;
+      RegEventDepth: read_mux = RegDataWidth'(EVENT_DEPTH);
+      RegEventMask:  read_mux = RegDataWidth'(event_mask_q);
+      RegTimeSet0:   read_mux = time_set_q[7:0];
+      RegTimeSet1:   read_mux = time_set_q[15:8];
+      RegTimeSet2:   read_mux = time_set_q[23:16];
+      RegTimeSet3:   read_mux = time_set_q[31:24];
       default:       read_mux = '0;
     endcase
     for (int n = 0; n < CHANNELS; n++) begin
@@ -145,8 +209,10 @@ module icap_regs
   assign port.rdata          = port.read ? read_mux : '0;
 
   assign timebase.prescale   = prescale_q;
+  assign timebase.time_set   = time_set_q;
   assign chan.chan_config    = config_q;
   assign chan.debounce_ticks = debounce_q;
   assign irq                 = irq_q;
+  assign event_irq           = event_irq_q;
 
 endmodule

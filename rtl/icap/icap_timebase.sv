@@ -1,5 +1,5 @@
 // icap_timebase: the shared prescaler (a tick every PRESCALE + 1 clocks) and
-// the free-running 16-bit timestamp that counts ticks.
+// the free-running 32-bit timestamp that counts ticks, with a debug load.
 module icap_timebase
   import icap_pkg::*;
 (
@@ -18,12 +18,21 @@ module icap_timebase
   always_ff @(posedge clk) begin
     if (rst) begin
       prescale_count_q <= '0;
-      time_q           <= '0;
     end else if (link.tick) begin
       prescale_count_q <= link.prescale;
-      time_q           <= time_q + 1'b1;
     end else begin
       prescale_count_q <= prescale_count_q - 1'b1;
+    end
+  end
+
+  // The debug load wins over the increment of its edge; the prescaler runs on.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      time_q <= '0;
+    end else if (link.time_load) begin
+      time_q <= link.time_set;
+    end else if (link.tick) begin
+      time_q <= time_q + 1'b1;
     end
   end
 

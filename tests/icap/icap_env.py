@@ -3,9 +3,11 @@ each in lock-step with the clock-level model of tests/model.
 
 Inputs change only at falling clock edges, so every pin change is sampled at the next
 rising edge without metastability. The simulator runs free between the clocks in which
-the bench acts; the model is stepped for the clocks in between. Every irq change is
-recorded by a monitor and compared with the model clock by clock."""
+the bench acts; the model is stepped for the clocks in between. Every change of irq and
+of event_irq is recorded by a monitor and compared with the model clock by clock. The
+bench's EVENT_DEPTH comes from the runner's BENCH_EVENT_DEPTH (the default when unset)."""
 
+import os
 import random
 
 import cocotb
@@ -46,17 +48,20 @@ class IcapEnv:
         self.channels = len(dut.cap_in)
         self.all_channels = (1 << self.channels) - 1
         self.rng = random.Random(seed)
-        self.model = im.IcapModel(self.channels)
+        self.event_depth = int(os.environ.get("BENCH_EVENT_DEPTH", im.EVENT_DEPTH_DEFAULT))
+        self.model = im.IcapModel(self.channels, self.event_depth)
         self.pins = 0
         self.clock_index = 0  # the clock whose inputs the bench sets now
         self.first_rise = None
         self.strobes_up = False
         self.expected_irq = []  # (clock, value) at every change of the model's irq
         self.observed_irq = []  # (clock, value) at every change of the pins
+        self.expected_event_irq = []  # the same for event_irq
+        self.observed_event_irq = []
         self.check_from = None
         self.reads = []  # (clock, addr, value) of every read
         self.clock = None
-        self.monitor = None
+        self.monitors = []
 
     # -- bring-up -------------------------------------------------------------------------
     async def start(self):
@@ -67,7 +72,10 @@ class IcapEnv:
         self.clock = Clock(dut.clk, CLK_PERIOD, unit="ps", impl="gpi")
         self.clock.start(start_high=False)
         self.first_rise = start + HALF_PERIOD
-        self.monitor = cocotb.start_soon(self._irq_monitor())
+        self.monitors = [
+            cocotb.start_soon(self._output_monitor(dut.irq, "irq", self.observed_irq)),
+            cocotb.start_soon(self._output_monitor(dut.event_irq, "event_irq",
+                                                   self.observed_event_irq))]
         # The bench's position: the falling edge of clock 0 (after rising edge 0).
         await Timer(CLK_PERIOD, unit="ps")
         self.clock_index = 0
@@ -78,25 +86,29 @@ class IcapEnv:
         await ReadOnly()
         self.check_from = self.clock_index
         self.initial_irq = int(dut.irq.value)
+        self.initial_event_irq = int(dut.event_irq.value)
         await Timer(CLK_PERIOD, unit="ps")
         self._model_clocks(1)
 
     def stop(self):
         """Stop the clock and the monitor, so that the next test may start its own."""
-        self.monitor.cancel()
+        for monitor in self.monitors:
+            monitor.cancel()
         self.clock.stop()
 
-    async def _irq_monitor(self):
-        signal = self.dut.irq
+    async def _output_monitor(self, signal, name, changes):
         while True:
             await ValueChange(signal)
             offset = now_ps() - self.first_rise
-            assert offset % CLK_PERIOD == 0, f"irq changed off a clock edge at {now_ps()} ps"
-            self.observed_irq.append((offset // CLK_PERIOD, int(signal.value)))
+            assert offset % CLK_PERIOD == 0, f"{name} changed off a clock edge at {now_ps()} ps"
+            changes.append((offset // CLK_PERIOD, int(signal.value)))
 
     def _log_irq(self, value):
         if not self.expected_irq or self.expected_irq[-1][1] != value:
             self.expected_irq.append((self.clock_index, value))
+        value = self.model.last_event_irq
+        if not self.expected_event_irq or self.expected_event_irq[-1][1] != value:
+            self.expected_event_irq.append((self.clock_index, value))
 
     def _model_reset_clock(self):
         self._log_irq(self.model.clock_in_reset())
@@ -224,25 +236,25 @@ class IcapEnv:
         await self.idle(self.model.clocks_to_tick() + offset)
 
     # -- checks ---------------------------------------------------------------------------------
-    def observed_irq_changes(self):
-        changes = [(self.check_from, self.initial_irq)]
-        for clock, value in self.observed_irq:
+    def observed_irq_changes(self, event=False):
+        changes = [(self.check_from, self.initial_event_irq if event else self.initial_irq)]
+        for clock, value in self.observed_event_irq if event else self.observed_irq:
             if clock <= self.check_from or value == changes[-1][1]:
                 continue
             changes.append((clock, value))
         return changes
 
-    def irq_at(self, clock):
-        """The design's irq vector in a clock (from the recorded changes)."""
-        value = self.initial_irq
-        for change, changed_to in self.observed_irq:
+    def irq_at(self, clock, event=False):
+        """The design's irq vector (or event_irq) in a clock, from the recorded changes."""
+        value = self.initial_event_irq if event else self.initial_irq
+        for change, changed_to in self.observed_event_irq if event else self.observed_irq:
             if self.check_from < change <= clock:
                 value = changed_to
         return value
 
-    def expected_irq_changes(self):
+    def expected_irq_changes(self, event=False):
         changes = [(self.check_from, 0)]
-        for clock, value in self.expected_irq:
+        for clock, value in self.expected_event_irq if event else self.expected_irq:
             if clock <= self.check_from:
                 changes[0] = (self.check_from, value)
             elif value != changes[-1][1]:
@@ -250,14 +262,17 @@ class IcapEnv:
         return changes
 
     async def check_irq(self):
-        """Every irq change since reset came at the model's clock with the model's value."""
+        """Every change of irq and of event_irq since reset came at the model's clock with
+        the model's value."""
         await self.idle(1)
-        observed = [change for change in self.observed_irq_changes()
-                    if change[0] < self.clock_index]
-        expected = [change for change in self.expected_irq_changes()
-                    if change[0] < self.clock_index]
-        assert observed == expected, (
-            f"irq changes (clock, value): design {observed[-12:]}, model {expected[-12:]}")
+        for event, name in ((False, "irq"), (True, "event_irq")):
+            observed = [change for change in self.observed_irq_changes(event)
+                        if change[0] < self.clock_index]
+            expected = [change for change in self.expected_irq_changes(event)
+                        if change[0] < self.clock_index]
+            assert observed == expected, (
+                f"{name} changes (clock, value): design {observed[-12:]}, "
+                f"model {expected[-12:]}")
 
     def captures_since(self, index):
         return self.model.captures[index:]

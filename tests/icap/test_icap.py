@@ -1,8 +1,10 @@
 """overseer_icap tests against the model of tests/model/icap_model.py: the register port,
 the latency figure, the debounce threshold at D - 1, D and D + 1 tick clocks, bouncing
-inputs, every edge select, overrun, atomic 16-bit reads across a carry, TIME wrap, reset
-in operation, all channels at once and random sequences. Every read and every irq change
-is compared with the model; each test also asserts the chapter's rule it is about."""
+inputs, every edge select, overrun, atomic 16-bit reads across a carry, the wrap of
+TIME[15:0] (with the carry into TIME bit 16), reset in operation, all channels at once and
+random sequences. Every read and every change of irq and event_irq is compared with the
+model; each test also asserts the chapter's rule it is about. The event FIFO and the
+32-bit timebase have their own tests in test_icap_fifo."""
 
 import random
 
@@ -14,8 +16,10 @@ from model import icap_model as im
 
 ADDRESSES = range(1 << im.ADDR_WIDTH)
 GLOBAL_READ_ONLY = (im.REG_ID, im.REG_CHANNELS, im.REG_TIME_LO, im.REG_TIME_HI, im.REG_FULL,
-                    im.REG_CAP_LEVEL, im.REG_LEVEL)
-UNLISTED = tuple(range(0x0C, 0x10)) + tuple(range(0x30, 0x40))
+                    im.REG_CAP_LEVEL, im.REG_LEVEL, im.REG_TIME_2, im.REG_TIME_3,
+                    im.REG_EVENT_0, im.REG_EVENT_1, im.REG_EVENT_2, im.REG_EVENT_3,
+                    im.REG_EVENT_4, im.REG_EVENT_COUNT, im.REG_EVENT_LOST, im.REG_EVENT_DEPTH)
+UNLISTED = (0x0E, 0x0F, 0x3E, 0x3F)
 
 
 async def fresh(dut, seed):
@@ -57,7 +61,7 @@ async def check_reset_values(env):
     for addr in ADDRESSES:
         value = await env.read(addr)
         expected = {im.REG_ID: im.ICAP_ID, im.REG_CHANNELS: env.channels,
-                    im.REG_LEVEL: env.pins}.get(addr, 0)
+                    im.REG_LEVEL: env.pins, im.REG_EVENT_DEPTH: env.event_depth}.get(addr, 0)
         assert addr == im.REG_TIME_LO or value == expected, f"reset value of {addr:#04x}"
 
 
@@ -377,9 +381,9 @@ async def atomic_reads(dut):
             while not (model.time & 0xFF == 0xFF and model.tick):
                 await env.idle(max(1, (0xFF - (model.time & 0xFF)) * (prescale + 1) - 2)
                                if model.time & 0xFF != 0xFF else 1)
-            sampled = model.time
+            sampled = model.time & im.CAP_MASK
             value = await env.read16(im.REG_TIME_LO)
-            assert value == sampled and model.time >> 8 != sampled >> 8, (
+            assert value == sampled and (model.time & im.CAP_MASK) >> 8 != sampled >> 8, (
                 f"TIME pair {value:#06x}, TIME at the low-byte read {sampled:#06x}")
             await env.idle(env.rng.randrange(1, 30))
     await env.set_prescale(0)
@@ -408,7 +412,7 @@ async def atomic_reads(dut):
     await env.idle(im.SYNC_STAGES + 300)
     cap = model.captures[-1].time
     cap_low = await env.read(im.cap_lo_addr(channel))
-    sampled = model.time
+    sampled = model.time & im.CAP_MASK
     time_low = await env.read(im.REG_TIME_LO)
     await env.idle(300)
     assert await env.read(im.cap_hi_addr(channel)) << 8 | cap_low == cap
@@ -418,8 +422,10 @@ async def atomic_reads(dut):
 
 @cocotb.test()
 async def counter_wrap(dut):
-    """TIME runs through 0xFFFF to 0x0000 (P = 0: 65,536 clocks); captures at 0xFFFE,
-    0xFFFF and 0x0000 on different channels, and TIME read across the wrap."""
+    """TIME[15:0] runs through 0xFFFF to 0x0000 (P = 0: 65,536 clocks) while TIME carries
+    into bit 16; captures at 0xFFFE, 0xFFFF and 0x0000 on different channels (CAP_n holds
+    TIME[15:0]), and TIME read across the carry: the 16-bit pair is 0xFFFF, TIME_2 of the
+    same low-byte read TIME[23:16] before the carry, of the next one the byte after it."""
     env = await fresh(dut, cocotb.RANDOM_SEED + 7)
     model = env.model
     for channel in range(env.channels):
@@ -437,8 +443,12 @@ async def counter_wrap(dut):
     served = await service_all(env)
     assert {channel: entry[0] for channel, entry in served.items()} == times
     await env.idle((0xFFFF - model.time) & 0xFFFF)
+    sampled = model.time
     assert await env.read16(im.REG_TIME_LO) == 0xFFFF
-    assert await env.read16(im.REG_TIME_LO) == 0x0001
+    assert await env.read(im.REG_TIME_2) == sampled >> 16 & 0xFF
+    assert await env.read16(im.REG_TIME_LO) == 0x0002
+    assert (await env.read(im.REG_TIME_2), await env.read(im.REG_TIME_3)) == (
+        (sampled >> 16) + 1 & 0xFF, sampled >> 24)
     await finish(env)
 
 

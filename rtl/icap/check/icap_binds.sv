@@ -1,5 +1,6 @@
 // icap_binds: attaches the overseer_icap checkers: the top with its register
-// port and input synchronizer, the timebase, the debouncers and the registers.
+// port and input synchronizer, the timebase, the debouncers, the registers,
+// the event FIFO and its use of the multi-write-port RAM wrapper.
 bind overseer_icap reg_port_checker #(
     .ADDR_WIDTH(IcapAddrWidth)
 ) u_reg_port_checker (
@@ -27,6 +28,8 @@ bind icap_timebase icap_timebase_checker u_icap_timebase_checker (
     .prescale        (link.prescale),
     .prescale_count_q(prescale_count_q),
     .tick            (link.tick),
+    .time_load       (link.time_load),
+    .time_set        (link.time_set),
     .time_q          (time_q)
 );
 
@@ -48,19 +51,59 @@ bind icap_debounce icap_debounce_checker #(
 bind icap_regs icap_regs_checker #(
     .CHANNELS(CHANNELS)
 ) u_icap_regs_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .time_value    (timebase.time_value[CaptureWidth-1:0]),
+    .event_valid   (chan.event_valid),
+    .event_level   (chan.event_level),
+    .cap_lo_read   (cap_lo_read),
+    .ack_bits      (ack_bits),
+    .capture_load  (capture_load),
+    .irq_q         (irq_q),
+    .pending_q     (pending_q),
+    .mask_q        (mask_q),
+    .full_q        (full_q),
+    .overrun_q     (overrun_q),
+    .cap_level_q   (cap_level_q),
+    .cap_q         (cap_q),
+    .event0_read   (event0_read),
+    .fifo_not_empty(fifo.not_empty),
+    .head_timestamp(fifo.head.timestamp),
+    .entry_latch_q (entry_latch_q),
+    .event_mask_q  (event_mask_q),
+    .event_irq_q   (event_irq_q)
+);
+
+bind icap_fifo icap_fifo_checker #(
+    .CHANNELS   (CHANNELS),
+    .EVENT_DEPTH(EVENT_DEPTH)
+) u_icap_fifo_checker (
+    .clk        (clk),
+    .rst        (rst),
+    .time_value (timebase.time_value),
+    .event_valid(chan.event_valid),
+    .event_level(chan.event_level),
+    .pop_request(link.pop_request),
+    .clear      (link.clear),
+    .lost_clear (link.lost_clear),
+    .pop        (pop),
+    .push       (push),
+    .push_addr  (push_addr),
+    .push_entry (push_entry),
+    .read_ptr_q (read_ptr_q),
+    .write_ptr_q(write_ptr_q),
+    .count_q    (count_q),
+    .lost_q     (lost_q),
+    .head       (link.head)
+);
+
+// The RAM wrapper has no reset of its own; its checker takes the user's.
+bind icap_fifo ram_1rnw_flop_checker #(
+    .DEPTH      (EVENT_DEPTH),
+    .WRITE_PORTS(CHANNELS)
+) u_ram_1rnw_flop_checker (
     .clk         (clk),
     .rst         (rst),
-    .time_value  (timebase.time_value),
-    .event_valid (chan.event_valid),
-    .event_level (chan.event_level),
-    .cap_lo_read (cap_lo_read),
-    .ack_bits    (ack_bits),
-    .capture_load(capture_load),
-    .irq_q       (irq_q),
-    .pending_q   (pending_q),
-    .mask_q      (mask_q),
-    .full_q      (full_q),
-    .overrun_q   (overrun_q),
-    .cap_level_q (cap_level_q),
-    .cap_q       (cap_q)
+    .write_enable(push),
+    .write_addr  (push_addr)
 );
