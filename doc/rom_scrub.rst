@@ -718,6 +718,10 @@ Known issues
 * The proofs show the select rule, the cut-word rule and LOCK/ERROR on the
   block with every input free; the CRC value itself is checked by
   simulation only, against ``binascii.crc32``.
-* No bench of this block is in ``make test`` yet: the statements above are
-  checked by lint, elaboration, the bound checkers' compilation and the
-  three proofs.
+* In the unit benches' PASS_COUNT wrap run the harness plays the core and
+  the model is not stepped: only PASS_COUNT, the ``pass_done`` count and the
+  RESULT low byte are checked there.
+* Simulation checks neither the timing budget nor the hold at the edges
+  that end Q2 and Q4.
+* ``rom_we`` and ``rom_re`` at times the sequencer never drives them are
+  reached only by the random bench's disturbed pins.
