@@ -118,7 +118,7 @@ addr    name          access  reset         contents
 0x10    PERIOD_LO     R/W*    0x00          P[7:0], test-pulse slot length in ticks
 0x11    PERIOD_HI     R/W*    0x04          P[15:8] (reset P = 1024)
 0x12    PRESCALE_LO   R/W*    0x00          PRESCALE[7:0]: one tick every PRESCALE + 1
-                                            clocks (`Timebase`_)
+                                            clocks (`Timing prescaler`_)
 0x13    PRESCALE_HI   R/W*    0x00          PRESCALE[15:8]
 0x14    SAFE_REQUEST  W       \-            [0] REQUEST: a write with bit 0 = 1 enters the
                                             safe state, cause SOFTWARE (`Software safe
@@ -172,8 +172,8 @@ changes ``out_q``, DRIVE and ``out_drive`` at the edge that ends clock c. A
 COMMAND write in a clock in which a cause is active is ignored (the block
 enters the safe state at that edge).
 
-Timebase
-========
+Timing prescaler
+================
 
 PRESCALE sets the tick of all three timers (settle, pulse width, slot
 length): one tick every N = PRESCALE + 1 clocks. Each timer has its own
@@ -227,7 +227,7 @@ Readback and settle time
 ========================
 
 Each ``readback`` bit passes a ``sync_2ff`` (reset value ``SAFE_VALUE``).
-The settle timer (`Timebase`_) restarts at every edge at which ``out_q``
+The settle timer (`Timing prescaler`_) restarts at every edge at which ``out_q``
 changes. The readback is compared in every settled clock: after a change of
 ``out_q`` at edge E, clocks E+0 .. E+S x N-1 (numbered from the clock after
 E) are not compared, and clock S x N and every later clock, until the next

@@ -29,6 +29,8 @@ foreach {top list params} {
   lockstep_cmp rtl/lockstep/lockstep.f {-GGROUPS=1 -GDELAY=1 -GGROUP_WIDTHS=1}
   overseer_seq_lockstep rtl/lockstep/seq_lockstep.f {}
   overseer_rom_scrub rtl/rom_scrub/rom_scrub.f {}
+  overseer_safe_out rtl/safe_out/safe_out.f {-GOUTPUTS=1 -GSAFE_VALUE=1'b1 -GFAULT_INPUTS=1}
+  overseer_safe_out rtl/safe_out/safe_out.f {-GOUTPUTS=3 -GSAFE_VALUE=3'b101 -GFAULT_INPUTS=8}
   overseer_icap rtl/icap/icap.f {-GEVENT_DEPTH=2 -GCHANNELS=8}
   overseer_icap rtl/icap/icap.f {-GCHANNELS=8 -GEVENT_DEPTH=64}
   overseer_dualch rtl/dualch/dualch.f {}

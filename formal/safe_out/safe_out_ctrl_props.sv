@@ -1,29 +1,35 @@
 // safe_out_ctrl_props: the formal properties of safe_out_ctrl as clocked
 // immediate assertions for SymbiYosys: the safe state holds the safe values,
-// no exit while a cause is active, and no exit but by an unlock. The causes
-// are restated by safe_out_cause_ref from the specification's cause table;
-// the covers show that the unlock, the pulses and each fault are reachable.
+// no exit while a cause is active, and no exit but by an unlock; the CAUSE
+// fault bit summarizes FAULT_CAUSE. The causes are restated by
+// safe_out_cause_ref from the specification's cause table; the covers show
+// that the unlock, the pulses, each fault and each request are reachable.
 module safe_out_ctrl_props
   import safe_out_pkg::*;
 #(
     parameter int unsigned OUTPUTS = 8,
-    parameter logic [OUTPUTS-1:0] SAFE_VALUE = '0
+    parameter logic [OUTPUTS-1:0] SAFE_VALUE = '0,
+    parameter int unsigned FAULT_INPUTS = 2
 ) (
-    input logic                  clk,
-    input logic                  rst,
-    input logic                  safe_q,
-    input logic [CauseWidth-1:0] active,
-    input logic [   OUTPUTS-1:0] command_q,
-    input logic [   OUTPUTS-1:0] out_q,
-    input logic [ TimeWidth-1:0] settle_q,
-    input logic [ TimeWidth-1:0] settle_time,
-    input logic                  pulse_q,
-    input logic [ SlotWidth-1:0] slot_q,
-    input logic [   OUTPUTS-1:0] readback_sync,
-    input logic                  wdt_trip_sync,
-    input logic                  lockstep_sync,
-    input logic                  safe_req_sync,
-    input logic                  unlock
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    safe_q,
+    input logic [  CauseWidth-1:0] active,
+    input logic [  CauseWidth-1:0] cause_q,
+    input logic [FAULT_INPUTS-1:0] fault_cause_q,
+    input logic [FAULT_INPUTS-1:0] fault_sync,
+    input logic                    sw_request,
+    input logic [     OUTPUTS-1:0] command_q,
+    input logic [     OUTPUTS-1:0] out_q,
+    input logic [   TimeWidth-1:0] settle_q,
+    input logic [   TimeWidth-1:0] settle_time,
+    input logic                    pulse_q,
+    input logic [   SlotWidth-1:0] slot_q,
+    input logic [     OUTPUTS-1:0] readback_sync,
+    input logic                    wdt_trip_sync,
+    input logic                    lockstep_sync,
+    input logic                    safe_req_sync,
+    input logic                    unlock
 );
 
   logic                  past_valid = 1'b0;
@@ -36,7 +42,8 @@ module safe_out_ctrl_props
   logic [   OUTPUTS-1:0] tp_bits;
 
   safe_out_cause_ref #(
-      .OUTPUTS(OUTPUTS)
+      .OUTPUTS     (OUTPUTS),
+      .FAULT_INPUTS(FAULT_INPUTS)
   ) u_cause_ref (
       .safe_q       (safe_q),
       .settle_q     (settle_q),
@@ -48,6 +55,8 @@ module safe_out_ctrl_props
       .wdt_trip_sync(wdt_trip_sync),
       .lockstep_sync(lockstep_sync),
       .safe_req_sync(safe_req_sync),
+      .sw_request   (sw_request),
+      .fault_sync   (fault_sync),
       .active       (active_ref),
       .rb_bits      (rb_bits),
       .tp_bits      (tp_bits)
@@ -67,6 +76,7 @@ module safe_out_ctrl_props
       a_exit_only_by_unlock : assert (!past_safe || safe_q || (past_unlock && !past_cause_active));
       if (!rst) begin
         a_active_matches_ref : assert (active == active_ref);
+        a_fault_summary : assert (cause_q[CauseFaultBit] == (fault_cause_q != '0));
       end
     end
   end
@@ -79,6 +89,8 @@ module safe_out_ctrl_props
       c_test_pulse_fault : cover (!safe_q && (tp_bits != '0));
       c_readback_fault : cover (!safe_q && (rb_bits != '0));
       c_safe_request : cover (!safe_q && safe_req_sync);
+      c_software_request : cover (!safe_q && sw_request);
+      c_fault_input : cover (!safe_q && (fault_sync != '0));
     end
   end
 

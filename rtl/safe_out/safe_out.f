@@ -2,6 +2,7 @@
 -f rtl/regport/regport.f
 rtl/lib/sync_2ff.sv
 rtl/lib/reset_sync.sv
+rtl/lib/async_pulse_catch.sv
 rtl/safe_out/safe_out_pkg.sv
 rtl/safe_out/safe_out_if.sv
 rtl/safe_out/safe_out_regs.sv

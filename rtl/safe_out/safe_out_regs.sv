@@ -1,6 +1,6 @@
 // safe_out_regs: register file of overseer_safe_out: COMMAND, the
-// configuration (written only in the safe state), the unlock key check
-// and the read multiplexer.
+// configuration (written only in the safe state), the unlock key check, the
+// software safe request and the read multiplexer.
 module safe_out_regs
   import reg_port_pkg::*;
   import safe_out_pkg::*;
@@ -33,6 +33,9 @@ module safe_out_regs
       && (port.wdata == UnlockSecond);
   assign link.command_write = port.write && (port.addr == RegCommand) && !link.safe;
   assign link.command_data = port.wdata[OUTPUTS-1:0];
+  // Entering the safe state is always allowed: no state gates the request.
+  assign link.sw_request = port.write && (port.addr == RegSafeRequest)
+      && port.wdata[SafeRequestBit];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -42,14 +45,16 @@ module safe_out_regs
     end else begin
       if (config_write) begin
         unique case (port.addr)
-          RegTpEnable: tp_enable_q <= port.wdata[OUTPUTS-1:0];
-          RegSettleLo: timing_q.settle[7:0] <= port.wdata;
-          RegSettleHi: timing_q.settle[15:8] <= port.wdata;
-          RegWidthLo:  timing_q.width[7:0] <= port.wdata;
-          RegWidthHi:  timing_q.width[15:8] <= port.wdata;
-          RegPeriodLo: timing_q.period[7:0] <= port.wdata;
-          RegPeriodHi: timing_q.period[15:8] <= port.wdata;
-          default:     ;
+          RegTpEnable:   tp_enable_q <= port.wdata[OUTPUTS-1:0];
+          RegSettleLo:   timing_q.settle[7:0] <= port.wdata;
+          RegSettleHi:   timing_q.settle[15:8] <= port.wdata;
+          RegWidthLo:    timing_q.width[7:0] <= port.wdata;
+          RegWidthHi:    timing_q.width[15:8] <= port.wdata;
+          RegPeriodLo:   timing_q.period[7:0] <= port.wdata;
+          RegPeriodHi:   timing_q.period[15:8] <= port.wdata;
+          RegPrescaleLo: timing_q.prescale[7:0] <= port.wdata;
+          RegPrescaleHi: timing_q.prescale[15:8] <= port.wdata;
+          default:       ;
         endcase
       end
       // Armed only in the safe state and only while no cause is active; the
@@ -73,24 +78,28 @@ module safe_out_regs
   always_comb begin
     read_mux = '0;
     unique case (port.addr)
-      RegId:        read_mux = SafeOutId;
-      RegStatus:    read_mux = status_byte;
-      RegCause:     read_mux = RegDataWidth'(link.cause);
-      RegActive:    read_mux = RegDataWidth'(link.active);
-      RegCommand:   read_mux = RegDataWidth'(link.command);
-      RegDrive:     read_mux = RegDataWidth'(link.drive);
-      RegReadback:  read_mux = RegDataWidth'(link.readback);
-      RegSafeValue: read_mux = RegDataWidth'(SAFE_VALUE);
-      RegRbFault:   read_mux = RegDataWidth'(link.rb_fault);
-      RegTpFault:   read_mux = RegDataWidth'(link.tp_fault);
-      RegTpEnable:  read_mux = RegDataWidth'(tp_enable_q);
-      RegSettleLo:  read_mux = timing_q.settle[7:0];
-      RegSettleHi:  read_mux = timing_q.settle[15:8];
-      RegWidthLo:   read_mux = timing_q.width[7:0];
-      RegWidthHi:   read_mux = timing_q.width[15:8];
-      RegPeriodLo:  read_mux = timing_q.period[7:0];
-      RegPeriodHi:  read_mux = timing_q.period[15:8];
-      default:      read_mux = '0;
+      RegId:          read_mux = SafeOutId;
+      RegStatus:      read_mux = status_byte;
+      RegCause:       read_mux = RegDataWidth'(link.cause);
+      RegActive:      read_mux = RegDataWidth'(link.active);
+      RegCommand:     read_mux = RegDataWidth'(link.command);
+      RegDrive:       read_mux = RegDataWidth'(link.drive);
+      RegReadback:    read_mux = RegDataWidth'(link.readback);
+      RegSafeValue:   read_mux = RegDataWidth'(SAFE_VALUE);
+      RegRbFault:     read_mux = RegDataWidth'(link.rb_fault);
+      RegTpFault:     read_mux = RegDataWidth'(link.tp_fault);
+      RegTpEnable:    read_mux = RegDataWidth'(tp_enable_q);
+      RegSettleLo:    read_mux = timing_q.settle[7:0];
+      RegSettleHi:    read_mux = timing_q.settle[15:8];
+      RegWidthLo:     read_mux = timing_q.width[7:0];
+      RegWidthHi:     read_mux = timing_q.width[15:8];
+      RegPeriodLo:    read_mux = timing_q.period[7:0];
+      RegPeriodHi:    read_mux = timing_q.period[15:8];
+      RegPrescaleLo:  read_mux = timing_q.prescale[7:0];
+      RegPrescaleHi:  read_mux = timing_q.prescale[15:8];
+      RegFaultCause:  read_mux = RegDataWidth'(link.fault_cause);
+      RegFaultActive: read_mux = RegDataWidth'(link.fault_active);
+      default:        read_mux = '0;
     endcase
   end
 

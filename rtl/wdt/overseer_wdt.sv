@@ -1,6 +1,7 @@
-// overseer_wdt: windowed watchdog. Register port on clk; counter and window
-// logic on wdt_clk, asynchronous to it. Flat pins; every crossing is an
-// rtl/lib wrapper, and a reset of either domain also resets the crossings.
+// overseer_wdt: windowed watchdog. Register port and clock monitor on clk;
+// counter and window logic on wdt_clk, asynchronous to it. Flat pins; every
+// crossing is an rtl/lib wrapper, and a reset of either domain also resets
+// the handshakes and the bad-key flag.
 module overseer_wdt
   import reg_port_pkg::*;
   import wdt_pkg::*;
@@ -64,6 +65,8 @@ module overseer_wdt
   reg_port_if #(.ADDR_WIDTH(WdtAddrWidth)) port ();
   wdt_regs_if regs_link ();
   wdt_core_if core_link ();
+  wdt_mon_if mon_link ();
+  logic toggle_sync;
 
   assign port.addr  = reg_addr;
   assign port.wdata = reg_wdata;
@@ -76,7 +79,15 @@ module overseer_wdt
       .rst      (rst),
       .cross_rst(cross_rst),
       .port     (port),
-      .link     (regs_link)
+      .link     (regs_link),
+      .mon      (mon_link)
+  );
+
+  wdt_clock_mon u_clock_mon (
+      .clk        (clk),
+      .rst        (rst),
+      .toggle_sync(toggle_sync),
+      .link       (mon_link)
   );
 
   // ---------------------------------------------------------------------------
@@ -114,6 +125,30 @@ module overseer_wdt
       .rst     (wdt_rst),
       .async_in(enable_strap),
       .sync_out(core_link.strap)
+  );
+
+  // The strap also switches the clock monitor on, in clk: a stopped wdt_clk
+  // must not keep it off.
+  sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_strap_clk_sync (
+      .clk     (clk),
+      .rst     (rst),
+      .async_in(enable_strap),
+      .sync_out(regs_link.strap)
+  );
+
+  // The watchdog domain's toggle, one change per wdt_clk edge, for the
+  // clock monitor; free running, so no handshake.
+  sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_toggle_sync (
+      .clk     (clk),
+      .rst     (rst),
+      .async_in(core_link.clock_toggle),
+      .sync_out(toggle_sync)
   );
 
   sync_2ff #(

@@ -1,6 +1,7 @@
 // wdt_core: the watchdog domain (wdt_clk). Enable, prescaler, closed and open
-// windows, trip with its cause, early warning and the reset-request pulse.
-// Every decision uses the state before the edge; a trip freezes the state.
+// windows, trip with its cause, early warning, the reset-request pulse and
+// the clock monitor's toggle. Every decision uses the state before the edge;
+// a trip freezes the state.
 module wdt_core
   import wdt_pkg::*;
 (
@@ -19,6 +20,7 @@ module wdt_core
   logic                              warn_q;
   logic                              reset_req_q;
   logic        [PulseCountWidth-1:0] pulse_count_q;
+  logic                              clock_toggle_q;
 
   logic                              enabled_d;
   logic                              tripped_d;
@@ -133,27 +135,30 @@ module wdt_core
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      enabled_q     <= 1'b0;
-      tripped_q     <= 1'b0;
-      cause_q       <= '0;
-      phase_q       <= PhaseClosed;
-      count_q       <= '0;
-      prescale_q    <= '0;
-      active_q      <= DefaultConfig;
-      warn_q        <= 1'b0;
-      reset_req_q   <= 1'b0;
-      pulse_count_q <= '0;
+      enabled_q      <= 1'b0;
+      tripped_q      <= 1'b0;
+      cause_q        <= '0;
+      phase_q        <= PhaseClosed;
+      count_q        <= '0;
+      prescale_q     <= '0;
+      active_q       <= DefaultConfig;
+      warn_q         <= 1'b0;
+      reset_req_q    <= 1'b0;
+      pulse_count_q  <= '0;
+      clock_toggle_q <= 1'b0;
     end else begin
-      enabled_q     <= enabled_d;
-      tripped_q     <= tripped_d;
-      cause_q       <= cause_d;
-      phase_q       <= phase_d;
-      count_q       <= count_d;
-      prescale_q    <= prescale_d;
-      active_q      <= active_d;
-      warn_q        <= warn_d;
-      reset_req_q   <= reset_req_d;
-      pulse_count_q <= pulse_count_d;
+      enabled_q      <= enabled_d;
+      tripped_q      <= tripped_d;
+      cause_q        <= cause_d;
+      phase_q        <= phase_d;
+      count_q        <= count_d;
+      prescale_q     <= prescale_d;
+      active_q       <= active_d;
+      warn_q         <= warn_d;
+      reset_req_q    <= reset_req_d;
+      pulse_count_q  <= pulse_count_d;
+      // Free running, trip or not: the clk domain counts its changes.
+      clock_toggle_q <= !clock_toggle_q;
     end
   end
 
@@ -169,5 +174,6 @@ module wdt_core
   assign link.trip = tripped_q;
   assign link.reset_req = reset_req_q;
   assign link.warn = warn_q;
+  assign link.clock_toggle = clock_toggle_q;
 
 endmodule

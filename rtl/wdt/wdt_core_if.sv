@@ -1,5 +1,5 @@
 // wdt_core_if: the watchdog domain's side, in wdt_clk: synchronized events
-// and inputs in, the state snapshot and the outputs out.
+// and inputs in, the state snapshot, the outputs and the clock toggle out.
 interface wdt_core_if;
   import wdt_pkg::*;
 
@@ -12,6 +12,7 @@ interface wdt_core_if;
   logic          trip;
   logic          reset_req;
   logic          warn;
+  logic          clock_toggle;  // flips at every wdt_clk edge, for the clock monitor
 
   modport core(
       input event_valid,
@@ -22,7 +23,8 @@ interface wdt_core_if;
       output snapshot,
       output trip,
       output reset_req,
-      output warn
+      output warn,
+      output clock_toggle
   );
   modport monitor(
       input event_valid,
@@ -33,6 +35,7 @@ interface wdt_core_if;
       input snapshot,
       input trip,
       input reset_req,
-      input warn
+      input warn,
+      input clock_toggle
   );
 endinterface

@@ -1,5 +1,6 @@
 // wdt_regs_if: the register domain's side of the crossings, in clk: events
-// out, bad-key flag out, snapshots in, and the clk copy of the trip flag.
+// out, bad-key flag out, snapshots and the synchronized strap in, and the clk
+// copy of the trip flag.
 interface wdt_regs_if;
   import wdt_pkg::*;
 
@@ -10,6 +11,7 @@ interface wdt_regs_if;
   logic          snapshot_valid;
   wdt_snapshot_t snapshot;
   logic          trip;
+  logic          strap;  // enable_strap synchronized into clk
 
   modport regs(
       output event_valid,
@@ -18,7 +20,8 @@ interface wdt_regs_if;
       output bad_key,
       input snapshot_valid,
       input snapshot,
-      output trip
+      output trip,
+      input strap
   );
   modport monitor(
       input event_valid,
@@ -27,6 +30,7 @@ interface wdt_regs_if;
       input bad_key,
       input snapshot_valid,
       input snapshot,
-      input trip
+      input trip,
+      input strap
   );
 endinterface

@@ -2,13 +2,17 @@
 
 WatchdogDomain steps the wdt_clk domain one edge at a time (enable, prescaler, windows,
 trip causes, warning, reset request, the strap, core_halted and bad-key synchronizers).
-TimedModel places it on the two clocks: register-port accesses at clk edges become
-events acted on at the 3rd wdt_clk edge after them, as the crossing table states, and
-reads of values that lag through the status snapshot give the set of values the
-specification allows at that time. Constants are typed in from the specification;
+ClockMonitor steps the clock monitor one clk edge at a time (the synchronized toggle, ON,
+the window timer and count, MON_COUNT, CLOCK). TimedModel places both on the two clocks:
+register-port accesses at clk edges become events acted on at the 3rd wdt_clk edge after
+them, as the crossing table states, and reads of values that lag through the status
+snapshot give the set of values the specification allows at that time; the clock monitor
+is exact, as a simulation without metastability shows it. wdt_clk may change its period
+or stop (set_wdt_clock, stop_wdt_clock). Constants are typed in from the specification;
 package_mismatches() compares them with rtl/wdt/wdt_pkg.sv."""
 
 import copy
+import math
 import re
 from dataclasses import dataclass, replace
 from pathlib import Path
@@ -20,7 +24,7 @@ PACKAGE_PATH = Path(__file__).resolve().parents[2] / "rtl" / "wdt" / "wdt_pkg.sv
 
 # Registers, keys and fixed figures as the specification gives them.
 SPEC = {
-    "WdtAddrWidth": 4,
+    "WdtAddrWidth": 5,
     "RegId": 0x0, "RegCtrl": 0x1, "RegConfig": 0x2, "RegPrescale": 0x3,
     "RegClosedLo": 0x4, "RegClosedHi": 0x5, "RegOpenLo": 0x6, "RegOpenHi": 0x7,
     "RegWarnLo": 0x8, "RegWarnHi": 0x9, "RegKey": 0xA, "RegStatus": 0xB, "RegCause": 0xC,
@@ -37,6 +41,16 @@ globals().update(SPEC)
 EARLY = 1 << CauseEarlyBit
 LATE = 1 << CauseLateBit
 BAD_KEY = 1 << CauseBadKeyBit
+CLOCK = 1 << 3  # CAUSE[3], the clock monitor's
+# The clock monitor's registers and the reset values of its settings.
+REG_MON_CTRL, REG_MON_WIN_LO, REG_MON_WIN_HI = 0xF, 0x10, 0x11
+REG_MON_MIN_LO, REG_MON_MIN_HI, REG_MON_MAX_LO, REG_MON_MAX_HI = 0x12, 0x13, 0x14, 0x15
+REG_MON_CNT_LO, REG_MON_CNT_HI = 0x16, 0x17
+MON_SETTINGS = {REG_MON_WIN_LO: ("window", 0), REG_MON_WIN_HI: ("window", 8),
+                REG_MON_MIN_LO: ("low", 0), REG_MON_MIN_HI: ("low", 8),
+                REG_MON_MAX_LO: ("high", 0), REG_MON_MAX_HI: ("high", 8)}
+MON_DEFAULTS = {"window": 0xFFFF, "low": 1, "high": 0xFFFF}
+COUNTABLE_MARGIN_PS = 1000  # T_wdt >= T_clk + 1 ns: the countable limit
 # Crossing latency: a clk-domain change is used at the 3rd wdt_clk edge after it.
 CROSSING_EDGES = 3
 # Snapshot lag and BUSY length, in (clk, wdt_clk) periods.
@@ -192,6 +206,88 @@ class WatchdogDomain:
         return replace(after, warn=warn_level(after))
 
 
+class ClockMonitor:
+    """The clock monitor in the clk domain, one clk edge at a time, from the chapter's
+    state table; "the clock" is the one before the edge."""
+
+    def __init__(self):
+        self.reset()
+        self.trip_time = None  # the clk edge that set CLOCK
+        self.windows = []  # (time of the edge ending the window's last clock, n)
+
+    def reset(self):
+        self.on = 0
+        self.timer = 0
+        self.count = 0
+        self.mon_count = 0
+        self.clock = 0
+        self.cnt_hi = 0
+        self.toggle_stage1 = 0
+        self.toggle_sync = 0
+        self.toggle_prev = 0
+        self.strap_stage1 = 0
+        self.strap_sync = 0
+        self.settings = dict(MON_DEFAULTS)
+        self.trip_time = None
+
+    def window_clocks(self):
+        return max(self.settings["window"], 1)
+
+    def edge(self, time, in_reset, toggle, strap, write=None):
+        """The clk edge at `time`: toggle and strap are the pins' levels at it; write is
+        (address, data) of a write in the clock that this edge ends, already judged
+        against LOCK."""
+        if in_reset:
+            self.reset()
+            return
+        changed = self.toggle_sync ^ self.toggle_prev
+        last = self.on and self.timer >= self.window_clocks() - 1
+        count = self.count + changed
+        if last:
+            self.mon_count = count
+            self.windows.append((time, count))
+            if count < self.settings["low"] or count > self.settings["high"]:
+                if not self.clock:
+                    self.trip_time = time
+                self.clock = 1
+        if not self.on or last:
+            self.timer, self.count = 0, 0
+        else:
+            self.timer += 1
+            self.count += changed
+        turn_on = self.strap_sync
+        if write is not None:
+            address, data = write
+            if address == REG_MON_CTRL:
+                turn_on |= data & 1
+            elif address in MON_SETTINGS:
+                name, shift = MON_SETTINGS[address]
+                value = self.settings[name] & ~(0xFF << shift) | (data & 0xFF) << shift
+                self.settings[name] = value
+        self.on = int(self.on or turn_on)
+        self.toggle_prev, self.toggle_sync, self.toggle_stage1 = (
+            self.toggle_sync, self.toggle_stage1, toggle)
+        self.strap_sync, self.strap_stage1 = self.strap_stage1, strap
+
+    def read(self, address):
+        if address == REG_MON_CTRL:
+            return self.on
+        if address == REG_MON_CNT_LO:
+            return self.mon_count & 0xFF
+        if address == REG_MON_CNT_HI:
+            return self.cnt_hi
+        name, shift = MON_SETTINGS[address]
+        return self.settings[name] >> shift & 0xFF
+
+
+def window_count_range(window, clk_period, wdt_period):
+    """(floor(x), ceil(x)) for a steady wdt_clk, x = MW' x f_wdt / f_clk: the counts a
+    window can give without metastability (the chapter's bounds, with it, are one beyond
+    each)."""
+    x = max(window, 1) * clk_period / wdt_period
+    return math.floor(x), math.ceil(x)
+
+
 class Ambiguous(AssertionError):
     """The test asked for a decision that the specification leaves to the crossing
     latency: a test-construction error, not a design failure."""
@@ -202,10 +298,18 @@ class TimedModel:
     wdt_first + i x wdt_period. Register writes are given with the time of the clk edge
     that ends their strobe clock, reads with the time of the edge that starts it."""
 
-    def __init__(self, clk_period, wdt_first, wdt_period):
+    def __init__(self, clk_period, wdt_first, wdt_period, clk_first=None):
         self.clk_period = clk_period
         self.wdt_first = wdt_first
-        self.wdt_period = wdt_period
+        self.wdt_period = wdt_period  # the longest running period so far, for the lag bounds
+        # wdt_clk edges: (index of the first edge, its time, period or None once stopped).
+        self.segments = [(0, wdt_first, wdt_period)]
+        self.clk_first = clk_first  # the first clk rising edge: the monitor runs on it
+        self.monitor = ClockMonitor()
+        self.monitor_edges = 0  # clk edges stepped by the monitor
+        self.monitor_writes = {}  # clk edge time -> (address, data)
+        self.clk_reset_windows = []  # (assert time, first normal clk edge)
+        self.toggle = []  # the clock toggle after wdt_clk edge i
         self.domain = WatchdogDomain()
         self.history = []  # EdgeState after edge i
         self.trip_causes = {}  # edge -> causes of a trip edge
@@ -221,12 +325,42 @@ class TimedModel:
 
     # -- time -----------------------------------------------------------------------------
     def edge_time(self, edge):
-        return self.wdt_first + edge * self.wdt_period
+        """Time of wdt_clk rising edge `edge` (inf when the clock stops before it)."""
+        for first, start, period in reversed(self.segments):
+            if edge >= first:
+                return math.inf if period is None else start + (edge - first) * period
+        return self.wdt_first + edge * self.segments[0][2]
 
     def first_edge_after(self, time):
+        """The number of wdt_clk edges at or before `time`."""
         if time < self.wdt_first:
             return 0
-        return (time - self.wdt_first) // self.wdt_period + 1
+        for index in range(len(self.segments) - 1, -1, -1):
+            first, start, period = self.segments[index]
+            if time < start:
+                continue
+            if period is None:
+                return first
+            count = first + (time - start) // period + 1
+            if index + 1 < len(self.segments):
+                count = min(count, self.segments[index + 1][0])
+            return count
+        return 0
+
+    def edge_index_at(self, time):
+        """The index of the wdt_clk edge at exactly `time`, or None."""
+        edge = self.first_edge_after(time) - 1
+        return edge if edge >= 0 and self.edge_time(edge) == time else None
+
+    def set_wdt_clock(self, first_edge, period):
+        """wdt_clk runs again (or on) with `period` from the edge at `first_edge`; every
+        earlier edge is kept."""
+        self.segments.append((self.first_edge_after(first_edge - 1), first_edge, period))
+        self.wdt_period = max(self.wdt_period, period)
+
+    def stop_wdt_clock(self, time):
+        """wdt_clk has no edge after `time`."""
+        self.segments.append((self.first_edge_after(time), time, None))
 
     def acting_edge(self, time):
         """The wdt_clk edge that acts on a change at `time` (a clk edge or a pin)."""
@@ -264,6 +398,10 @@ class TimedModel:
             if state.tripped and not before.tripped and not state.in_reset:
                 self.trip_causes[edge] = state.cause
             self.history.append(state)
+            # The clock toggle: flips at every edge, 0 while the watchdog domain is in reset.
+            previous = self.toggle[-1] if self.toggle else 0
+            self.toggle.append(0 if self._inside(self.wdt_reset_windows, when)
+                               else 1 - previous)
 
     def state_at(self, time):
         """State of the domain in the wdt_clk clock that contains `time`."""
@@ -272,13 +410,20 @@ class TimedModel:
         return self.history[edge] if edge >= 0 else EdgeState(in_reset=1)
 
     def snapshot_states(self, time):
-        """States that a snapshot visible at `time` may carry."""
+        """States that a snapshot visible at `time` may carry: those of the edges at most
+        9 clk + 6 wdt_clk periods (one more of each for the sampling) before it, counted
+        in edges, so that a wdt_clk that has stopped leaves its last states."""
         self.advance(time)
         earliest = time - self.lag(SNAPSHOT_LAG) - self.clk_period - self.wdt_period
-        edges = [edge for edge in range(len(self.history))
-                 if earliest <= self.edge_time(edge) <= time]
+        clk_bound = time - (SNAPSHOT_LAG[0] + 1) * self.clk_period
+        periods = SNAPSHOT_LAG[1] + 1
+        edges = []
+        edge = self.first_edge_after(time) - 1
+        while edge >= 0 and self.edge_time(edge + periods) >= clk_bound:
+            edges.append(edge)
+            edge -= 1
         states = [self.history[edge] for edge in edges]
-        if earliest < self.edge_time(0) or not edges:
+        if self.edge_time(periods - 1) >= clk_bound or not edges:
             states.append(EdgeState(in_reset=1))
         if earliest <= self.clk_reset_release + self.lag(SNAPSHOT_LAG):
             states.append(EdgeState(in_reset=1))  # the snapshot reads 0 after a reset
@@ -330,6 +475,12 @@ class TimedModel:
 
     def clk_reset(self, asserted, released):
         self.cross_reset_windows.append((asserted, self._release_edge_time(released)))
+        if self.clk_first is not None:
+            assert (self.monitor_edges == 0
+                    or self.clk_edge_time(self.monitor_edges - 1) < asserted), (
+                "the clock monitor was stepped past a reset it was not told of")
+            first = self.clk_edges_at_or_before(released)  # index of the 1st edge after
+            self.clk_reset_windows.append((asserted, self.clk_edge_time(first + 2)))
         self.clk_reset_release = released + 3 * self.clk_period
         self.reset_clk_domain()
         self.clk_crossing_reset(released)
@@ -337,7 +488,58 @@ class TimedModel:
     def clk_crossing_reset(self, released):
         self.armed = 0
         self.bad_key_set = None
-        self.busy = (None, None)
+        self.busy_sent = None
+
+    # -- clock monitor (clk domain) -----------------------------------------------------------
+    def clk_edge_time(self, index):
+        return self.clk_first + index * self.clk_period
+
+    def clk_edges_at_or_before(self, time):
+        if time < self.clk_first:
+            return 0
+        return (time - self.clk_first) // self.clk_period + 1
+
+    def toggle_at(self, time):
+        """The clock toggle's level at `time` (never at a wdt_clk edge)."""
+        self.advance(time)
+        edge = self.first_edge_after(time) - 1
+        return self.toggle[edge] if edge >= 0 else 0
+
+    def advance_monitor(self, time):
+        """Step the clock monitor over every clk edge at or before `time`."""
+        if self.clk_first is None:
+            return
+        while self.clk_edge_time(self.monitor_edges) <= time:
+            when = self.clk_edge_time(self.monitor_edges)
+            self.monitor.edge(when, self._inside(self.clk_reset_windows, when),
+                              self.toggle_at(when), self._pin_at(self.pins["strap"], when),
+                              self.monitor_writes.pop(when, None))
+            self.monitor_edges += 1
+
+    def monitor_at(self, time):
+        """The clock monitor in the clk clock that contains `time`."""
+        self.advance_monitor(time)
+        return self.monitor
+
+    def clock_trip(self, time):
+        return self.monitor_at(time).clock
+
+    def _monitor_write(self, address, data):
+        time = self._write_time
+        if address != REG_MON_CTRL and self.locked:
+            return
+        assert self.clk_first is not None, "a clock-monitor write without clk_first"
+        assert self.clk_edge_time(self.monitor_edges) <= time, "monitor write out of order"
+        self.advance_monitor(time - 1)
+        self.monitor_writes[time] = (address, data)
+
+    def _monitor_read(self, address):
+        monitor = self.monitor_at(self._read_time)
+        return monitor.read(address)
+
+    def _monitor_count_lo_effect(self):
+        monitor = self.monitor_at(self._read_time)
+        monitor.cnt_hi = monitor.mon_count >> 8
 
     # -- register domain -------------------------------------------------------------------
     def reset_clk_domain(self):
@@ -346,7 +548,7 @@ class TimedModel:
         self.locked = 0
         self.armed = 0
         self.bad_key_set = None
-        self.busy = (None, None)  # (certainly busy until, possibly busy until)
+        self.busy_sent = None  # time of the clk edge that sent the last start or service
         self.count_hi = {0}
         self._count_pairs = set()
 
@@ -362,6 +564,20 @@ class TimedModel:
             raise Ambiguous(f"{what} is not settled at this time: {sorted(values)}")
         return next(iter(values))
 
+    @property
+    def busy(self):
+        """(certainly busy until, possibly busy until) for the last start or service: busy
+        until the watchdog domain acts on it, and at most 6 wdt_clk + 5 clk periods (or
+        until the 6th wdt_clk edge after it, when wdt_clk slows down or stops)."""
+        sent = self.busy_sent
+        if sent is None:
+            return None, None
+        certain = self.edge_time(self.acting_edge(sent))
+        possible = max(sent + self.lag(BUSY_MAX) + self.clk_period,
+                       self.edge_time(self.first_edge_after(sent) + BUSY_MAX[1] - 1)
+                       + (BUSY_MAX[0] + 1) * self.clk_period)
+        return certain, possible
+
     def _busy_values(self, time):
         certain, possible = self.busy
         if certain is None or time > possible:
@@ -372,8 +588,7 @@ class TimedModel:
 
     def _send(self, kind, time):
         self.deliver(kind, self.register_config(), time)
-        acting = self.edge_time(self.acting_edge(time))
-        self.busy = (acting, time + self.lag(BUSY_MAX) + self.clk_period)
+        self.busy_sent = time
 
     def write(self, address, data, time):
         """A write whose strobe clock ends at the clk edge at `time`."""
@@ -466,7 +681,7 @@ class TimedModel:
         for state in states:
             snap = (state.enabled << StatusEnabledBit | state.warn << StatusWarnBit
                     | state.open_window << StatusOpenBit | state.frozen << StatusFrozenBit)
-            for tripped, _cause in self._tripped_copy(time):
+            for tripped, _cause in self.trip_copies(time):
                 for busy in self._busy_values(time):
                     values.add(snap | tripped << StatusTrippedBit | busy << StatusBusyBit
                                | self.armed << StatusArmedBit | self.locked << StatusLockedBit)
@@ -498,9 +713,24 @@ class TimedModel:
                 writer=self._lockable(address))
         reg(RegKey, reader=lambda: 0, writer=self._key_write)
         reg(RegStatus, reader=self._status)
-        reg(RegCause, reader=lambda: {cause for _t, cause in self._tripped_copy(self._read_time)})
+        reg(RegCause, reader=lambda: {cause for _t, cause in self.trip_copies(self._read_time)})
         reg(RegCountLo, reader=self._count_lo, read_effect=self._count_lo_effect)
         reg(RegCountHi, reader=lambda: set(self.count_hi))
+        reg(REG_MON_CTRL, reader=lambda: self._monitor_read(REG_MON_CTRL),
+            writer=lambda data: self._monitor_write(REG_MON_CTRL, data))
+        for address in MON_SETTINGS:
+            reg(address, reader=lambda address=address: self._monitor_read(address),
+                writer=lambda data, address=address: self._monitor_write(address, data))
+        reg(REG_MON_CNT_LO, reader=lambda: self._monitor_read(REG_MON_CNT_LO),
+            read_effect=self._monitor_count_lo_effect)
+        reg(REG_MON_CNT_HI, reader=lambda: self._monitor_read(REG_MON_CNT_HI))
+
+    def trip_copies(self, time):
+        """{(trip, CAUSE)} of the clk copy at `time`: the watchdog domain's through the
+        snapshot, with CAUSE[3] and the trip from the clock monitor."""
+        clock = self.clock_trip(time) if self.clk_first is not None else 0
+        return {(tripped | clock, cause | clock * CLOCK)
+                for tripped, cause in self._tripped_copy(time)}
 
     def trip_copy_values(self, time):
-        return {tripped for tripped, _cause in self._tripped_copy(time)}
+        return {tripped for tripped, _cause in self.trip_copies(time)}

@@ -1,11 +1,12 @@
 """Unit benches of overseer_safe_out on its flat top: the directed tests and the random
-command sequences, at the default parameters (8 outputs, safe value 0) and at 3 outputs
-with safe value 0b101 (both gate kinds), and the directed tests at 8 outputs with safe value
-0xA5, each on its own fixed seed."""
+command sequences, at the default parameters (8 outputs, safe value 0, 2 fault inputs)
+and at 3 outputs with safe value 0b101 and 1 fault input (both gate kinds), and the
+directed tests at 8 outputs with safe value 0xA5 and 8 fault inputs, each on its own fixed
+seed."""
 
 SAFE_OUT_LISTS = ["rtl/safe_out/safe_out.f", "rtl/safe_out/check.f"]
-SMALL = {"OUTPUTS": 3, "SAFE_VALUE": 0b101}
-MIXED = {"OUTPUTS": 8, "SAFE_VALUE": 0xA5}
+SMALL = {"OUTPUTS": 3, "SAFE_VALUE": 0b101, "FAULT_INPUTS": 1}
+MIXED = {"OUTPUTS": 8, "SAFE_VALUE": 0xA5, "FAULT_INPUTS": 8}
 
 BENCHES = [
     dict(name="safe_out_o8", toplevel="overseer_safe_out", test_module="test_safe_out",

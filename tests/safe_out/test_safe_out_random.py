@@ -1,19 +1,20 @@
 """overseer_safe_out random command sequences on fixed seeds against the model of
 tests/model/safe_out_model.py: COMMAND writes, reads of every address, configuration
-writes and unlock attempts (right and wrong keys, accesses between the bytes), cause-pin
-pulses, loads that turn slow, stuck or shorted, and resets, with small settle times,
-widths and slot lengths so that test pulses and faults are frequent. The environment
-compares out_drive, safe_state and every read with the model in every clock; each run
-also asserts that it reached unlocks, pulses and every cause."""
+writes (PRESCALE included) and unlock attempts (right and wrong keys, accesses between
+the bytes), cause-pin and fault-input pulses, safe_req_n pulses shorter than a clock,
+software safe requests, loads that turn slow, stuck or shorted, and resets, with small
+settle times, widths, slot lengths and prescale values so that test pulses and faults are
+frequent. The environment compares out_drive, safe_state and every read with the model
+in every clock; each run also asserts that it reached unlocks, pulses and every cause."""
 
 import cocotb
 
 from model import safe_out_model as sm
-from safe_out_env import Load, SafeOutEnv
+from safe_out_env import CLK_PERIOD, Load, SafeOutEnv
 
 SEEDS = (101, 102, 103, 104)
 OPERATIONS = 2500
-PIN_IDLE = {"wdt_trip": 0, "lockstep_error": 0, "safe_req_n": 1}
+PIN_IDLE = {"wdt_trip": 0, "lockstep_error": 0, "safe_req_n": 1, "fault_in": 0}
 
 
 def random_load(env):
@@ -38,7 +39,7 @@ async def configure_randomly(env):
     rng = env.rng
     await env.configure(settle=rng.randrange(0, 7), width=rng.randrange(0, 13),
                         period=rng.choice([0, 1, rng.randrange(2, 41)]),
-                        tp_enable=rng.randrange(256))
+                        tp_enable=rng.randrange(256), prescale=rng.choice([0, 0, 0, 1, 2]))
 
 
 async def unlock_attempt(env):
@@ -66,7 +67,7 @@ async def pulse_fault(env):
         return
     bit = env.rng.choice([bit for bit in range(env.outputs) if eligible >> bit & 1])
     env.load = Load(stuck_on=1 << bit)
-    slot = max(model.period, max(model.width, 1), model.settle + 2)
+    slot = max(model.period, max(model.width, 1), model.settle + 2) * model.tick_clocks()
     await env.run(env.outputs * slot + 3 * slot)
 
 
@@ -74,8 +75,8 @@ async def operation(env):
     rng, model = env.rng, env.model
     choice = rng.choices(
         ["command", "read", "idle", "unlock", "pin", "load", "reset", "key", "config",
-         "pulse_fault"],
-        weights=[20, 20, 15, 12 if model.safe else 1, 5, 6, 1, 3, 6, 2])[0]
+         "pulse_fault", "software", "short_request"],
+        weights=[20, 20, 15, 12 if model.safe else 1, 5, 6, 1, 3, 6, 2, 2, 2])[0]
     if choice == "command":
         await env.command(rng.randrange(256))
     elif choice == "read":
@@ -88,9 +89,19 @@ async def operation(env):
         await unlock_attempt(env)
     elif choice == "pin":
         name = rng.choice(list(PIN_IDLE))
-        env.set_pin(name, 1 - PIN_IDLE[name])
+        active = (1 << rng.randrange(env.fault_inputs) if name == "fault_in"
+                  else 1 - PIN_IDLE[name])
+        env.set_pin(name, active)
         await env.run(rng.randrange(1, 7))
         env.set_pin(name, PIN_IDLE[name])
+    elif choice == "software":
+        await env.software_request(rng.randrange(256))
+    elif choice == "short_request":
+        if env.pins.safe_req_n:
+            width = rng.choice([1, rng.randrange(2, 5000), rng.randrange(5000, 26000)])
+            offset = rng.randrange(1, CLK_PERIOD - width)
+            if CLK_PERIOD // 2 not in (offset, offset + width):
+                await env.step(pulse=(offset, width))
     elif choice == "load":
         env.load = random_load(env)
     elif choice == "reset":
@@ -101,10 +112,14 @@ async def operation(env):
     elif choice == "pulse_fault":
         await pulse_fault(env)
     else:
-        address = rng.choice([sm.REG_TP_ENABLE, *range(sm.REG_SETTLE_LO, sm.REG_PERIOD_HI + 1)])
+        address = rng.choice(sm.CONFIG_REGISTERS)
         high = address in (sm.REG_SETTLE_HI, sm.REG_WIDTH_HI, sm.REG_PERIOD_HI)
         # Mostly short times, so that the scheduler walks its slots many times per run.
-        await env.write(address, int(rng.random() < 0.1) if high else rng.randrange(64))
+        if address in (sm.REG_PRESCALE_LO, sm.REG_PRESCALE_HI):
+            data = rng.choice([0, 0, 1, 3]) if address == sm.REG_PRESCALE_LO else 0
+        else:
+            data = int(rng.random() < 0.1) if high else rng.randrange(64)
+        await env.write(address, data)
 
 
 async def random_run(dut, seed):
@@ -120,7 +135,8 @@ async def random_run(dut, seed):
         unlocks += int(was_safe and not model.safe)
         was_safe = model.safe
     env.stop()
-    every = sm.READBACK | sm.TEST_PULSE | sm.WDT_TRIP | sm.LOCKSTEP | sm.SAFE_REQ
+    every = (sm.READBACK | sm.TEST_PULSE | sm.WDT_TRIP | sm.LOCKSTEP | sm.SAFE_REQ
+             | sm.SOFTWARE | sm.FAULT)
     print(f"seed {seed}: {env.clocks} clocks, {unlocks} unlocks, pulses seen at "
           f"{pulses} operation ends, causes {causes:#04x}")
     assert unlocks >= 10, f"only {unlocks} unlocks"

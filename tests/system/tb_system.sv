@@ -1,6 +1,7 @@
 // tb_system: test harness, not a product top. The sequencer and mmio_bridge
 // (tb_seq_bridge) with overseer_wdt as target 0, its core_halted from the sequencer;
-// with SAFE_OUT, overseer_safe_out as target 1, its wdt_trip from the watchdog.
+// with SAFE_OUT, overseer_safe_out as target 1, its wdt_trip from the watchdog and its
+// fault inputs from the bench.
 module tb_system #(
     parameter bit SAFE_OUT = 1'b0
 ) (
@@ -12,6 +13,7 @@ module tb_system #(
     input  logic [ 7:0] readback,
     input  logic        lockstep_error,
     input  logic        safe_req_n,
+    input  logic [ 1:0] fault_in,
     output logic        trip,
     output logic        wdt_trip,
     output logic        wdt_reset_req,
@@ -19,7 +21,7 @@ module tb_system #(
     output logic [79:0] mmio_value,
     output logic        core_halted,
     output logic        core_faulted,
-    output logic [ 3:0] wdt_reg_addr,
+    output logic [ 4:0] wdt_reg_addr,
     output logic [ 7:0] wdt_reg_wdata,
     output logic        wdt_reg_write,
     output logic        wdt_reg_read,
@@ -63,7 +65,7 @@ module tb_system #(
   );
 
   // Each target takes the low bits of the bridge's address; the write data is shared.
-  assign wdt_reg_addr  = tgt_addr[3:0];
+  assign wdt_reg_addr  = tgt_addr[4:0];
   assign wdt_reg_wdata = tgt_wdata;
   assign wdt_reg_write = tgt_write[0];
   assign wdt_reg_read  = tgt_read[0];
@@ -105,6 +107,7 @@ module tb_system #(
         .wdt_trip      (wdt_trip),
         .lockstep_error(lockstep_error),
         .safe_req_n    (safe_req_n),
+        .fault_in      (fault_in),
         .safe_state    (safe_state)
     );
   end else begin : g_no_safe_out

@@ -1,13 +1,15 @@
-"""The sequencer, mmio_bridge, overseer_wdt and overseer_safe_out together: the program
-of tests/cases/safe_out_wdt.asm configures both blocks through the bridge, unlocks the
-driver, writes its COMMAND and services the watchdog in its loop. The watchdog is checked
-against its model as in the watchdog system bench; every clock of the driver (out_drive,
-safe_state, the bridge's accesses and their read data) is checked against the driver's
-model, fed with the watchdog's trip pin as it stood at each edge and with an ideal load
-on the readback pins."""
+"""The sequencer, mmio_bridge, overseer_wdt and overseer_safe_out together: the programs
+of tests/cases/safe_out_wdt.asm and safe_out_request.asm configure both blocks through
+the bridge, unlock the driver, write its COMMAND and service the watchdog in their loops;
+the second then writes the driver's SAFE_REQUEST (a program's software safe request) and
+goes on servicing and reading CAUSE. The watchdog is checked against its model as in the
+watchdog system bench; every clock of the driver (out_drive, safe_state, the bridge's
+accesses and their read data) is checked against the driver's model, fed with the
+watchdog's trip pin as it stood at each edge, with the fault inputs as the bench drives
+them and with an ideal load on the readback pins."""
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from model import safe_out_model as sm
 from model import wdt_model as wm
@@ -17,6 +19,7 @@ from system.test_system_wdt import CLOSED, OPEN, PRESCALE, SystemEnv, run_bench
 from wdt.wdt_env import CLK_PERIOD, now_ps
 
 CASE = CASES / "safe_out_wdt.asm"
+REQUEST_CASE = CASES / "safe_out_request.asm"
 SETTLE, WIDTH, PERIOD, TPEN = 8, 12, 40, 0xF0
 OUTPUTS = 8
 
@@ -32,12 +35,15 @@ class SafeSystemEnv(SystemEnv):
         self.drives = set()  # every out_drive value seen outside the safe state
         self.pulse_clocks = 0
         self.commands = 0
+        self.requests = 0  # SAFE_REQUEST writes with bit 0 = 1
+        self.fault_level = 0  # fault_in as the bench drives it from the next clock
 
     def drive_inputs(self, strap):
         super().drive_inputs(strap)
         self.dut.readback.value = 0
         self.dut.lockstep_error.value = 0
         self.dut.safe_req_n.value = 1
+        self.dut.fault_in.value = 0
 
     def start_monitors(self):
         super().start_monitors()
@@ -60,11 +66,12 @@ class SafeSystemEnv(SystemEnv):
                 pending.wdt_trip = self.trip_at(now_ps() - CLK_PERIOD // 2)
                 model.edge(pending)
                 checking = True
-            pins = sm.Pins(rst_n=rst_n, safe_req_n=1)
+            pins = sm.Pins(rst_n=rst_n, safe_req_n=1, fault_in=self.fault_level)
             history.append(model.out_drive(pins))
             del history[:-4]
             pins.readback = self.load.readback(history)
             dut.readback.value = pins.readback
+            dut.fault_in.value = pins.fault_in
             await ReadOnly()
             rst_n = pins.rst_n = int(dut.rst_n.value)
             pins.addr = int(dut.safe_reg_addr.value)
@@ -79,6 +86,7 @@ class SafeSystemEnv(SystemEnv):
                 self.drives.add(model.out_q)
                 self.pulse_clocks += model.pulse
             self.commands += pins.write and pins.addr == sm.REG_COMMAND
+            self.requests += model.software_request(pins)
             pending = pins
 
 
@@ -117,4 +125,61 @@ async def watchdog_trip_forces_safe(dut):
     rdata = mmio_register(dut, RDATA)
     assert rdata == sm.WDT_TRIP, f"the program read CAUSE {rdata:#04x}"
     assert len(env.drives) >= 3, f"out_drive took only {sorted(env.drives)}"
+    env.stop()
+
+
+async def run_request_program(dut, services, request, windows, seed, fault_after=None):
+    """The program of safe_out_request.asm; with fault_after, the bench raises fault_in[0]
+    for 30 clocks once the program has written COMMAND that many times."""
+    image = program_image(REQUEST_CASE, PRESCALE=PRESCALE, CLOSED=CLOSED, OPEN=OPEN,
+                          DELAY=100, SERVICES=services, SETTLE=SETTLE, WIDTH=WIDTH,
+                          PERIOD=PERIOD, TPEN=TPEN, REQUEST=request)
+    env = SafeSystemEnv(dut, image, seed)
+
+    async def raise_fault():
+        while env.commands < fault_after:
+            await Timer(5, unit="us")
+        env.fault_level = 1
+        await Timer(30 * CLK_PERIOD, unit="ps")
+        env.fault_level = 0
+
+    if fault_after is not None:
+        cocotb.start_soon(raise_fault())
+    return await run_bench(env, windows)
+
+
+@cocotb.test()
+async def software_request_forces_safe(dut):
+    """Three loops, then the program writes SAFE_REQUEST = 1 through the bridge: the driver
+    enters the safe state at the edge ending the write clock (outputs at the safe value
+    0), with CAUSE = SOFTWARE; the program's COMMAND writes after it are ignored, it keeps
+    servicing the watchdog (no trip) and reads CAUSE = SOFTWARE into RDATA."""
+    env = await run_request_program(dut, services=3, request=1, windows=6, seed=7)
+    assert not env.trips(), f"watchdog trips {env.trips()}"
+    assert env.requests == 1, f"{env.requests} software requests"
+    assert int(dut.safe_state.value), "no safe state after the software request"
+    assert int(dut.out_drive.value) == 0, f"out_drive {int(dut.out_drive.value):#04x}"
+    assert env.safe_model.cause == sm.SOFTWARE, f"CAUSE {env.safe_model.cause:#04x}"
+    rdata = mmio_register(dut, RDATA)
+    assert rdata == sm.SOFTWARE, f"the program read CAUSE {rdata:#04x}"
+    assert len(env.drives) >= 3, f"out_drive took only {sorted(env.drives)}"
+    env.stop()
+
+
+@cocotb.test()
+async def fault_input_forces_safe(dut):
+    """The serviced loop with the bench raising fault_in[0] for 30 clocks after the second
+    COMMAND write: the safe state at the 3rd edge, CAUSE = FAULT and FAULT_CAUSE = 1
+    (sticky after the pin falls), the later COMMAND writes ignored, no watchdog trip; the
+    program (SAFE_REQUEST written with bit 0 = 0, no effect) reads CAUSE = FAULT."""
+    env = await run_request_program(dut, services=4, request=0, windows=7, seed=8,
+                                    fault_after=2)
+    assert not env.trips(), f"watchdog trips {env.trips()}"
+    assert env.requests == 0
+    assert int(dut.safe_state.value), "no safe state after fault_in"
+    assert int(dut.out_drive.value) == 0, f"out_drive {int(dut.out_drive.value):#04x}"
+    assert env.safe_model.cause == sm.FAULT, f"CAUSE {env.safe_model.cause:#04x}"
+    assert env.safe_model.fault_cause == 1, f"FAULT_CAUSE {env.safe_model.fault_cause:#04x}"
+    rdata = mmio_register(dut, RDATA)
+    assert rdata == sm.FAULT, f"the program read CAUSE {rdata:#04x}"
     env.stop()

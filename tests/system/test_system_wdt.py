@@ -1,6 +1,8 @@
 """The sequencer, mmio_bridge and overseer_wdt together: the program of
 tests/cases/wdt_service.asm configures the watchdog through the bridge and services it in
-its loop. Every access the bridge makes on the watchdog's port is fed to the watchdog
+its loop; that of wdt_monitor.asm also switches the clock monitor on (its registers lie
+above 0xF, on the 5-bit address) and reads CAUSE in its loop, while the bench stops
+wdt_clk. Every access the bridge makes on the watchdog's port is fed to the watchdog
 model at its clk edge (the read data is checked against it), and every watchdog output
 edge, the trip and the CAUSE that the program reads back are compared with the model."""
 
@@ -15,6 +17,7 @@ from system.system_harness import (CASES, RDATA, load_program, mmio_register, pr
 from wdt.wdt_env import CLK_PERIOD, WdtEnv, now_ps
 
 CASE = CASES / "wdt_service.asm"
+MONITOR_CASE = CASES / "wdt_monitor.asm"
 # wdt_clk about 3.1 clk periods; a tick of 8 wdt_clk clocks is about 25 clk clocks.
 WDT_PERIOD = 84100
 PRESCALE, CLOSED, OPEN = 7, 8, 40
@@ -114,9 +117,10 @@ async def program_includes(dut):
     line there; an INCLUDE in an included file, without an include folder, of a missing
     file or without quotes is refused with its line."""
     symbols = dict(PRESCALE=1, CLOSED=2, OPEN=3, DELAY=4, SERVICES=5, SETTLE=6, WIDTH=7,
-                   PERIOD=8, TPEN=9)
+                   PERIOD=8, TPEN=9, REQUEST=1, MON_WIN=10, MON_MIN=11, MON_MAX=12)
     header = "".join(f"{name} EQU {value}\n" for name, value in symbols.items())
-    for case in (CASE, CASES / "safe_out_wdt.asm"):
+    for case in (CASE, MONITOR_CASE, CASES / "safe_out_wdt.asm",
+                 CASES / "safe_out_request.asm"):
         text = case.read_text()
         pasted = re.sub(r'^\s*INCLUDE\s+"([^"]+)"\s*$',
                         lambda match: (CASES / match.group(1)).read_text(), text,
@@ -141,3 +145,42 @@ async def program_includes(dut):
             assert message in str(error), f"{source!r}: {error}"
         else:
             raise AssertionError(f"{source!r} assembled")
+
+
+@cocotb.test()
+async def clock_monitor_trip(dut):
+    """The program sets the clock monitor's window and band around the bench's wdt_clk
+    (MW 200 clocks, x = 64.5 edges: the chapter's band 63..66), switches it on and
+    services the watchdog, reading CAUSE in its loop; after two watchdog windows the
+    bench stops wdt_clk. CLOCK trips the clk copy at the end of the window that the
+    model's rule names, and the program reads CAUSE = CLOCK."""
+    window = 200
+    low, high = wm.window_count_range(window, CLK_PERIOD, WDT_PERIOD)
+    image = program_image(MONITOR_CASE, PRESCALE=PRESCALE, CLOSED=CLOSED, OPEN=OPEN,
+                          DELAY=100, SERVICES=0, MON_WIN=window, MON_MIN=low - 1,
+                          MON_MAX=high + 1)
+    env = SystemEnv(dut, image, seed=4)
+    await env.start()
+    await env.wait_until(now_ps() + 2 * (CLOSED + OPEN) * (PRESCALE + 1) * WDT_PERIOD)
+    assert not env.trips() and not int(dut.trip.value), "a trip before the stop"
+    env.model.advance_monitor(now_ps())
+    assert env.model.monitor.on and len(env.model.monitor.windows) >= 3, "monitor not on"
+    # Stop 50 clocks after a service, so that no start or service is still in flight.
+    seen = services_seen(env)
+    while services_seen(env) == seen:
+        await env.clocks_wait(20)
+    await env.clocks_wait(50)
+    last_edge = await env.change_wdt_clock(None)
+    # Three monitor windows for the trip, two loops of the program to read CAUSE after it.
+    await env.wait_until(now_ps() + 3 * window * CLK_PERIOD
+                         + 2 * (CLOSED + OPEN) * (PRESCALE + 1) * WDT_PERIOD)
+    await env.settle()
+    assert not int(dut.core_faulted.value), "the program faulted"
+    tripped = env.model.monitor.trip_time
+    assert tripped is not None and env.trip_rises() == [tripped], (
+        f"trip rose at {env.trip_rises()}, model CLOCK at {tripped}")
+    rdata = mmio_register(dut, RDATA)
+    assert rdata == wm.CLOCK, f"the program read CAUSE {rdata:#04x}"
+    print(f"FIGURE system_wdt clock monitor: CLOCK {(tripped - last_edge) / CLK_PERIOD:.1f} "
+          f"clocks after the last wdt_clk edge (MW {window})")
+    env.stop()

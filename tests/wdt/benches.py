@@ -1,6 +1,6 @@
 """Unit benches of overseer_wdt on its flat top, each on its own fixed seed: directed
 tests of the register port, every trip cause, the window edges, lock, freeze and resets;
-and the clock-ratio and random-configuration sweeps."""
+the clock-ratio and random-configuration sweeps; and the clock monitor's tests."""
 
 WDT_LISTS = ["rtl/wdt/wdt.f", "rtl/wdt/check.f"]
 
@@ -9,4 +9,6 @@ BENCHES = [
          file_lists=WDT_LISTS, seed=6101, timeout_s=300),
     dict(name="wdt_sweep", toplevel="overseer_wdt", test_module="test_wdt_sweep",
          file_lists=WDT_LISTS, seed=6102, timeout_s=300),
+    dict(name="wdt_clock_monitor", toplevel="overseer_wdt", test_module="test_wdt_clock",
+         file_lists=WDT_LISTS, seed=6103, timeout_s=300),
 ]

@@ -1,5 +1,6 @@
 """overseer_wdt directed tests against the model of tests/model/wdt_model.py: the
-register port and its read side effect, enable by register and strap, every trip cause,
+register port (the clock monitor's registers included) and its read side effect, enable
+by register and strap, every trip cause,
 each window edge at -1, 0 and +1 tick, the warning point, a new configuration at the next
 service, the lock, the freeze, and a reset of either domain in operation. Every output
 edge, STATUS and CAUSE are compared with the model; the trip edges also with the
@@ -13,9 +14,13 @@ from wdt_scenarios import (finish, fresh, min_prescale, running, timeout_edge, w
                            wait_past_trip)
 
 RESET_VALUES = {0x0: wm.WdtId, 0x1: 0, 0x2: 0, 0x3: 0xFF, 0x4: 0, 0x5: 0, 0x6: 0, 0x7: 0x04,
-                0x8: 0, 0x9: 0, 0xA: 0, 0xB: 0, 0xC: 0, 0xD: 0, 0xE: 0, 0xF: 0}
-CONFIG_REGISTERS = range(wm.RegConfig, wm.RegWarnHi + 1)
-READ_ONLY = (wm.RegId, wm.RegStatus, wm.RegCause, wm.RegCountLo, wm.RegCountHi, 0xF)
+                0x8: 0, 0x9: 0, 0xA: 0, 0xB: 0, 0xC: 0, 0xD: 0, 0xE: 0, 0xF: 0,
+                0x10: 0xFF, 0x11: 0xFF, 0x12: 0x01, 0x13: 0x00, 0x14: 0xFF, 0x15: 0xFF,
+                0x16: 0, 0x17: 0, **dict.fromkeys(range(0x18, 0x20), 0)}
+# The lockable registers: the watchdog's configuration and the clock monitor's settings.
+CONFIG_REGISTERS = (*range(wm.RegConfig, wm.RegWarnHi + 1), *wm.MON_SETTINGS)
+READ_ONLY = (wm.RegId, wm.RegStatus, wm.RegCause, wm.RegCountLo, wm.RegCountHi,
+             wm.REG_MON_CNT_LO, wm.REG_MON_CNT_HI, *range(0x18, 0x20))
 
 
 @cocotb.test()

@@ -1,9 +1,11 @@
 """Bench environment for overseer_wdt: the two clocks, both resets, a register-port
-master, monitors of the watchdog-domain outputs and the timed model of tests/model.
+master, monitors of the watchdog-domain outputs and of trip, and the timed model of
+tests/model (its clock monitor on the bench's clk edges).
 
 Every clk edge falls on an even picosecond and every wdt_clk edge on an odd one, so no
 two edges of the two clocks ever coincide and the crossing latency is the one the
-specification states without metastability. Inputs are driven at clk falling edges."""
+specification states without metastability; a change of the wdt_clk period keeps that
+(change_wdt_clock). Inputs are driven at clk falling edges."""
 
 import random
 
@@ -39,6 +41,7 @@ class WdtEnv:
         self.model = None
         self.changes = {name: [] for name in OUTPUTS + ("trip",)}
         self.clocks = []
+        self.wdt_clock = None
         self.monitors = []
 
     # -- bring-up ----------------------------------------------------------------------------
@@ -62,10 +65,12 @@ class WdtEnv:
         self.clocks[-1].start(start_high=False)
         self.clk_first = now_ps() + CLK_PERIOD // 2
         await Timer(wdt_start - now_ps(), unit="ps")
-        self.clocks.append(Clock(dut.wdt_clk, self.wdt_period, unit="ps", impl="gpi"))
-        self.clocks[-1].start(start_high=False)
+        self.wdt_clock = Clock(dut.wdt_clk, self.wdt_period, unit="ps", impl="gpi")
+        self.clocks.append(self.wdt_clock)
+        self.wdt_clock.start(start_high=False)
         wdt_first = now_ps() + self.wdt_period // 2
-        self.model = wm.TimedModel(CLK_PERIOD, wdt_first, self.wdt_period)
+        self.model = wm.TimedModel(CLK_PERIOD, wdt_first, self.wdt_period,
+                                   clk_first=self.clk_first)
         self.model.set_pin("strap", strap, 0)
         await RisingEdge(dut.wdt_clk)
         assert now_ps() == wdt_first, f"wdt_clk edge at {now_ps()}, expected {wdt_first}"
@@ -257,13 +262,50 @@ class WdtEnv:
         changes = []
         previous = 0
         for time, value in self.changes[name]:
-            offset = time - self.model.wdt_first
-            assert offset % self.wdt_period == 0, f"{name} changed off a wdt_clk edge at {time}"
+            edge = self.model.edge_index_at(time)
+            assert edge is not None, f"{name} changed off a wdt_clk edge at {time}"
             if time < self.model.edge_time(0) or value == previous:
                 continue
-            changes.append((offset // self.wdt_period, value))
+            changes.append((edge, value))
             previous = value
         return changes
+
+    def trip_rises(self):
+        """Times at which the trip pin rose."""
+        rises, previous = [], 0
+        for time, value in self.changes["trip"]:
+            if value and not previous:
+                rises.append(time)
+            previous = value
+        return rises
+
+    async def change_wdt_clock(self, period):
+        """wdt_clk stops (period None) at its next falling edge, or goes on with `period`
+        ps (a multiple of 4, so that its rising edges stay on odd picoseconds): from its
+        next falling edge, or at once when it is stopped. Returns the time of the last
+        rising edge before the change."""
+        dut = self.dut
+        assert period is None or period % 4 == 0, period
+        if self.wdt_clock is not None:
+            await FallingEdge(dut.wdt_clk)
+            self.wdt_clock.stop()
+            self.clocks.remove(self.wdt_clock)
+            self.wdt_clock = None
+        else:
+            await Timer(1, unit="ps")  # out of a read-only phase
+            if now_ps() % 2 == 0:
+                await Timer(1, unit="ps")  # a restart on an odd picosecond
+        start = now_ps()
+        last = self.model.edge_time(self.model.first_edge_after(start) - 1)
+        if period is None:
+            self.model.stop_wdt_clock(start)
+        else:
+            self.wdt_clock = Clock(dut.wdt_clk, period, unit="ps", impl="gpi")
+            self.clocks.append(self.wdt_clock)
+            self.wdt_clock.start(start_high=False)
+            self.model.set_wdt_clock(start + period // 2, period)
+            self.wdt_period = period
+        return last
 
     def check_outputs(self):
         """wdt_trip, wdt_reset_req and wdt_warn changed at exactly the model's edges, and

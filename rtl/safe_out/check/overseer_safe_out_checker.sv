@@ -1,22 +1,25 @@
 // overseer_safe_out_checker: the pins. Safe values on every output in the
 // safe state and, without a clock, while the safe request or the reset is
-// applied; each synchronizer output is its input two edges earlier.
+// applied; each synchronizer output is its input two edges earlier (the
+// safe request's capture and synchronizer have their own checker).
 module overseer_safe_out_checker #(
     parameter int unsigned OUTPUTS = 8,
-    parameter logic [OUTPUTS-1:0] SAFE_VALUE = '0
+    parameter logic [OUTPUTS-1:0] SAFE_VALUE = '0,
+    parameter int unsigned FAULT_INPUTS = 2
 ) (
-    input logic               clk,
-    input logic               rst,
-    input logic [OUTPUTS-1:0] out_drive,
-    input logic               safe_state,
-    input logic               safe_req_n,
-    input logic [OUTPUTS-1:0] readback,
-    input logic [OUTPUTS-1:0] readback_sync,
-    input logic               wdt_trip,
-    input logic               wdt_trip_sync,
-    input logic               lockstep_error,
-    input logic               lockstep_sync,
-    input logic               safe_req_n_sync
+    input logic                    clk,
+    input logic                    rst,
+    input logic [     OUTPUTS-1:0] out_drive,
+    input logic                    safe_state,
+    input logic                    safe_req_n,
+    input logic [     OUTPUTS-1:0] readback,
+    input logic [     OUTPUTS-1:0] readback_sync,
+    input logic                    wdt_trip,
+    input logic                    wdt_trip_sync,
+    input logic                    lockstep_error,
+    input logic                    lockstep_sync,
+    input logic [FAULT_INPUTS-1:0] fault_in,
+    input logic [FAULT_INPUTS-1:0] fault_sync
 );
 
   // The first edge of a clock may come before reset has reached the flops.
@@ -56,11 +59,11 @@ module overseer_safe_out_checker #(
   ))
   else $error("safe_out: lockstep_error not through its two-flop synchronizer");
 
-  a_safe_req_crossing :
-  assert property (@(posedge clk) disable iff (rst || !started) ##2 safe_req_n_sync == $past(
-      safe_req_n, 2
+  a_fault_crossing :
+  assert property (@(posedge clk) disable iff (rst || !started) ##2 fault_sync == $past(
+      fault_in, 2
   ))
-  else $error("safe_out: safe_req_n not through its two-flop synchronizer");
+  else $error("safe_out: fault_in not through its two-flop synchronizer");
 
   c_forced_outside_safe :
   cover property (@(posedge clk) disable iff (rst) !safe_req_n && !safe_state);

@@ -13,46 +13,55 @@ bind overseer_safe_out reg_port_checker #(
 );
 
 bind overseer_safe_out overseer_safe_out_checker #(
-    .OUTPUTS   (OUTPUTS),
-    .SAFE_VALUE(SAFE_VALUE)
+    .OUTPUTS     (OUTPUTS),
+    .SAFE_VALUE  (SAFE_VALUE),
+    .FAULT_INPUTS(FAULT_INPUTS)
 ) u_overseer_safe_out_checker (
-    .clk            (clk),
-    .rst            (rst),
-    .out_drive      (out_drive),
-    .safe_state     (safe_state),
-    .safe_req_n     (safe_req_n),
-    .readback       (readback),
-    .readback_sync  (readback_sync),
-    .wdt_trip       (wdt_trip),
-    .wdt_trip_sync  (wdt_trip_sync),
-    .lockstep_error (lockstep_error),
-    .lockstep_sync  (lockstep_sync),
-    .safe_req_n_sync(safe_req_n_sync)
+    .clk           (clk),
+    .rst           (rst),
+    .out_drive     (out_drive),
+    .safe_state    (safe_state),
+    .safe_req_n    (safe_req_n),
+    .readback      (readback),
+    .readback_sync (readback_sync),
+    .wdt_trip      (wdt_trip),
+    .wdt_trip_sync (wdt_trip_sync),
+    .lockstep_error(lockstep_error),
+    .lockstep_sync (lockstep_sync),
+    .fault_in      (fault_in),
+    .fault_sync    (fault_sync)
 );
 
 bind safe_out_ctrl safe_out_ctrl_checker #(
-    .OUTPUTS   (OUTPUTS),
-    .SAFE_VALUE(SAFE_VALUE)
+    .OUTPUTS     (OUTPUTS),
+    .SAFE_VALUE  (SAFE_VALUE),
+    .FAULT_INPUTS(FAULT_INPUTS)
 ) u_safe_out_ctrl_checker (
-    .clk          (clk),
-    .rst          (rst),
-    .safe_q       (safe_q),
-    .cause_q      (cause_q),
-    .active       (active),
-    .rb_fault_q   (rb_fault_q),
-    .tp_fault_q   (tp_fault_q),
-    .command_q    (command_q),
-    .out_q        (out_q),
-    .settle_q     (settle_q),
-    .settle_time  (link.timing.settle),
-    .pulse_q      (pulse_q),
-    .slot_q       (slot_q),
-    .tp_enable    (link.tp_enable),
-    .readback_sync(readback_sync),
-    .wdt_trip_sync(wdt_trip_sync),
-    .lockstep_sync(lockstep_sync),
-    .safe_req_sync(safe_req_sync),
-    .unlock       (link.unlock)
+    .clk             (clk),
+    .rst             (rst),
+    .safe_q          (safe_q),
+    .cause_q         (cause_q),
+    .active          (active),
+    .fault_cause_q   (fault_cause_q),
+    .fault_sync      (fault_sync),
+    .sw_request      (link.sw_request),
+    .rb_fault_q      (rb_fault_q),
+    .tp_fault_q      (tp_fault_q),
+    .command_q       (command_q),
+    .out_q           (out_q),
+    .settle_q        (settle_q.ticks),
+    .settle_time     (link.timing.settle),
+    .prescale        (link.timing.prescale),
+    .pulse_prescale_q(pulse_timer_q.prescale),
+    .slot_prescale_q (slot_timer_q.prescale),
+    .pulse_q         (pulse_q),
+    .slot_q          (slot_q),
+    .tp_enable       (link.tp_enable),
+    .readback_sync   (readback_sync),
+    .wdt_trip_sync   (wdt_trip_sync),
+    .lockstep_sync   (lockstep_sync),
+    .safe_req_sync   (safe_req_sync),
+    .unlock          (link.unlock)
 );
 
 bind safe_out_regs safe_out_regs_checker #(

@@ -4,21 +4,24 @@
 module safe_out_cause_ref
   import safe_out_pkg::*;
 #(
-    parameter int unsigned OUTPUTS = 8
+    parameter int unsigned OUTPUTS = 8,
+    parameter int unsigned FAULT_INPUTS = 2
 ) (
-    input  logic                  safe_q,
-    input  logic [ TimeWidth-1:0] settle_q,
-    input  logic [ TimeWidth-1:0] settle_time,
-    input  logic                  pulse_q,
-    input  logic [ SlotWidth-1:0] slot_q,
-    input  logic [   OUTPUTS-1:0] out_q,
-    input  logic [   OUTPUTS-1:0] readback_sync,
-    input  logic                  wdt_trip_sync,
-    input  logic                  lockstep_sync,
-    input  logic                  safe_req_sync,
-    output logic [CauseWidth-1:0] active,
-    output logic [   OUTPUTS-1:0] rb_bits,
-    output logic [   OUTPUTS-1:0] tp_bits
+    input  logic                    safe_q,
+    input  logic [   TimeWidth-1:0] settle_q,       // settle ticks
+    input  logic [   TimeWidth-1:0] settle_time,
+    input  logic                    pulse_q,
+    input  logic [   SlotWidth-1:0] slot_q,
+    input  logic [     OUTPUTS-1:0] out_q,
+    input  logic [     OUTPUTS-1:0] readback_sync,
+    input  logic                    wdt_trip_sync,
+    input  logic                    lockstep_sync,
+    input  logic                    safe_req_sync,
+    input  logic                    sw_request,
+    input  logic [FAULT_INPUTS-1:0] fault_sync,
+    output logic [  CauseWidth-1:0] active,
+    output logic [     OUTPUTS-1:0] rb_bits,
+    output logic [     OUTPUTS-1:0] tp_bits
 );
 
   logic               compared;
@@ -41,6 +44,8 @@ module safe_out_cause_ref
     active[CauseWdtTripBit]   = wdt_trip_sync;
     active[CauseLockstepBit]  = lockstep_sync;
     active[CauseSafeReqBit]   = safe_req_sync;
+    active[CauseSoftwareBit]  = sw_request;
+    active[CauseFaultBit]     = fault_sync != '0;
   end
 
 endmodule

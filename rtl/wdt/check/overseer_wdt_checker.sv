@@ -20,7 +20,11 @@ module overseer_wdt_checker
     input logic       event_valid_clk,
     input wdt_event_t event_word_clk,
     input logic       event_valid_wdt,
-    input wdt_event_t event_word_wdt
+    input wdt_event_t event_word_wdt,
+    input logic       rst,
+    input logic       strap_clk,
+    input logic       clock_toggle,
+    input logic       toggle_sync
 );
 
   // The first edge of a clock may come before reset has reached the flops.
@@ -64,6 +68,25 @@ module overseer_wdt_checker
   assert property (@(posedge wdt_clk) disable iff (wdt_cross_rst || cross_rst || !wdt_started || !clk_started)
     event_valid_wdt |-> event_word_wdt == last_sent)
   else $error("overseer_wdt: watchdog domain received a word that was not sent");
+
+  a_strap_clk_crossing :
+  assert property (@(posedge clk) disable iff (rst || !clk_started) ##2 strap_clk == $past(
+      enable_strap, 2
+  ))
+  else $error("overseer_wdt: strap not through its two-flop synchronizer into clk");
+
+  a_toggle_crossing :
+  assert property (@(posedge clk) disable iff (rst || !clk_started) ##2 toggle_sync == $past(
+      clock_toggle, 2
+  ))
+  else $error("overseer_wdt: clock toggle not through its two-flop synchronizer");
+
+  a_toggle_flips :
+  assert property (@(posedge wdt_clk) disable iff (wdt_rst || !wdt_started)
+    ##1 !wdt_rst |-> clock_toggle != $past(
+      clock_toggle
+  ))
+  else $error("overseer_wdt: clock toggle missed a wdt_clk edge");
 
   c_event_received :
   cover property (@(posedge wdt_clk) disable iff (wdt_cross_rst) event_valid_wdt);

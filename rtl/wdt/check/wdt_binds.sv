@@ -27,7 +27,11 @@ bind overseer_wdt overseer_wdt_checker u_overseer_wdt_checker (
     .event_valid_clk(regs_link.event_valid),
     .event_word_clk (regs_link.event_word),
     .event_valid_wdt(core_link.event_valid),
-    .event_word_wdt (core_link.event_word)
+    .event_word_wdt (core_link.event_word),
+    .rst            (rst),
+    .strap_clk      (regs_link.strap),
+    .clock_toggle   (core_link.clock_toggle),
+    .toggle_sync    (toggle_sync)
 );
 
 bind wdt_regs wdt_regs_checker u_wdt_regs_checker (
@@ -50,7 +54,24 @@ bind wdt_regs wdt_regs_checker u_wdt_regs_checker (
     .snapshot_count_hi(snapshot_q.count[15:8]),
     .event_valid      (link.event_valid),
     .event_word       (link.event_word),
-    .event_busy       (link.event_busy)
+    .event_busy       (link.event_busy),
+    .clock_fault      (mon.clock_fault),
+    .mon_on_q         (mon_on_q),
+    .mon_config_q     (mon_config_q),
+    .mon_count_hi_q   (mon_count_hi_q),
+    .last_count_hi    (mon.last_count[15:8])
+);
+
+bind wdt_clock_mon wdt_clock_mon_checker u_wdt_clock_mon_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .on          (link.on),
+    .settings    (link.settings),
+    .toggle_sync (toggle_sync),
+    .timer_q     (timer_q),
+    .count_q     (count_q),
+    .last_count_q(last_count_q),
+    .clock_fault (link.clock_fault)
 );
 
 bind wdt_core wdt_core_checker u_wdt_core_checker (
