@@ -766,8 +766,16 @@ Known issues
   checked only as one change of ``out_drive`` per pin change in zero-delay
   simulation; the layout's constraints above are what keep it so in
   silicon.
-* The unit benches run at 8 outputs with safe value 0, at 3 outputs with safe
-  value 101b and (directed tests only) at 8 outputs with safe value 0xA5; the
-  random sequences run at the first two.
+* The unit benches run at 8 outputs, safe value 0 and 2 fault inputs; at 3
+  outputs, safe value 101b and 1 fault input; and (directed tests only) at 8
+  outputs, safe value 0xA5 and 8 fault inputs; the random sequences run at
+  the first two.
+* Sub-clock ``safe_req_n`` pulses are simulated with zero delay: the 5 ns
+  minimum width at the pin is a figure of this chapter, not a simulated one.
+  A second pulse while the capture flop is being cleared is not tested; only
+  a pulse after the capture has fallen is.
+* The prescaler's extremes are simulated as PRESCALE 65,535 with counts of 1
+  and 2 and as PRESCALE 0 with counts of 65,535; the top of the range
+  (116.5 s) is computed by the model only.
 * In the system bench the readback pins are an ideal load driven by the bench,
   and ``lockstep_error`` and ``safe_req_n`` are held idle.

@@ -553,7 +553,8 @@ Known issues
   wiring`_.
 * The register-port address widened from 4 to 5 bits for the monitor's
   registers: a master that drives only 4 address bits reaches none of them.
-* The benches (``wdt_directed``, ``wdt_sweep``, ``system_wdt``) place every
+* The benches (``wdt_directed``, ``wdt_sweep``, ``wdt_clock_monitor``,
+  ``system_wdt``) place every
   ``clk`` edge on an even and every ``wdt_clk`` edge on an odd picosecond, so
   the two clocks never share an edge, and a simulation has no metastability:
   only the 3rd-edge crossing latency is exercised, never the 4th.
@@ -568,3 +569,8 @@ Known issues
   with C up to 12 and O up to 6 ticks. A strap enable and a start event at
   the same edge, and ``enable_strap`` or ``core_halted`` changing within two
   ``wdt_clk`` clocks of a reset, are not tested.
+* The clock monitor is tested up to its countable limit (a ``wdt_clk``
+  period of 28.128 ns), not between that limit and 36.864 MHz nor above
+  ``clk``'s frequency; ``wdt_clk`` changes period or stops only at its
+  falling edges, never as a runt pulse; the random sweep does not program the
+  monitor.
