@@ -27,6 +27,10 @@ block                       does                                       chapter
 ``overseer_rom_scrub``      program-memory bus shim: CRC-32 passes     `Program-memory CRC scrubber`_
                             over the memory in the core's idle Q3/Q4
                             clocks, compared with a reference
+``overseer_dualch``         dual-channel safety inputs checked as a    `Dual-channel safety input monitor`_
+                            safety relay does: discrepancy time,
+                            demand before re-arm, monitored manual
+                            reset button (release 1.2)
 ==========================  =========================================  ==========================
 
 Register port

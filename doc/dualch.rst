@@ -54,7 +54,7 @@ port              width      meaning
 ``reset_btn``     ``PAIRS``  manual reset button of each pair, asynchronous; 1 = pressed
 ``pair_release``  ``PAIRS``  1 while the pair is armed and OK (state RELEASED); a flop
 ``pair_fault``    ``PAIRS``  1 while the pair is in state FAULT; a flop
-``pair_irq``      ``PAIRS``  interrupt, level, active high (`Interrupts`_)
+``pair_irq``      ``PAIRS``  interrupt, level, active high (`Interrupts <dualch-interrupts_>`_)
 ================  =========  ==============================================================
 
 Each of the ``PAIRS`` x 3 inputs passes its own ``sync_2ff`` (reset value 0)
@@ -137,8 +137,8 @@ row    condition                                     at the edge
 =====  ============================================  ==============================================
 1      STATE = FAULT, a successful clear (below)     STATE := READY; CAUSE := 0; DEMAND_SEEN := 0
 2      STATE = FAULT                                 DEMAND_SEEN := 1 if demand; else unchanged
-3      a fault condition (below)                     STATE := FAULT; the cause bit is set;
-                                                     DEMAND_SEEN := 0
+3      a fault condition (below)                     STATE := FAULT; the cause bit of each fault
+                                                     condition that holds is set; DEMAND_SEEN := 0
 4      ENABLE = 0, or a configuration write of       STATE := WAIT_DEMAND
        this pair's registers in this clock
 5      STATE = WAIT_DEMAND, demand                   STATE := READY
@@ -152,7 +152,8 @@ channel leaves OK, or a fault condition appears, in clock n, ``pair_release``
 is 0 in clock n + 1.
 
 Start condition: START = 0 (automatic): always true. START = 1 (manual): a
-*valid press end* in this clock (`Manual reset button`_).
+*valid press end* in this clock of a press whose every clock was in state
+READY with OK (`Manual reset button`_).
 
 Discrepancy time
 ----------------
@@ -162,12 +163,13 @@ A per-pair tick count C (16 bits, reset 0, not visible) and T = DISC_TIME:
 * in a clock where the pair is not discrepant, or ENABLE = 0, or STATE =
   FAULT: C := 0 at the edge;
 * in a tick clock where ENABLE = 1, STATE /= FAULT and the pair is
-  discrepant: if C = T the pair has a
+  discrepant: if C >= T the pair has a
   *discrepancy fault condition* in this clock; otherwise C := C + 1.
 
 So a discrepancy is tolerated for T ticks and faults at the (T + 1)-th tick
 clock of an unbroken discrepant run: after between T x (P + 1) + 1 and
-(T + 1) x (P + 1) clocks. The cause bit is DISCREPANCY in equivalent mode and
+(T + 1) x (P + 1) clocks; a T lowered below a running C faults at the next
+tick clock. The cause bit is DISCREPANCY in equivalent mode and
 ANTIVALENCE in antivalent mode. The check runs in every enabled state but
 FAULT, so a channel that stays behind is found also while the pair waits for
 a demand.
@@ -182,7 +184,7 @@ ENABLE = 1 (otherwise H := 0 and the button is ignored):
 ==============================================  ==============================================
 clock                                           result
 ==============================================  ==============================================
-r = 1, a tick clock, H = MAX                    *stuck fault condition* (cause RESET_STUCK)
+r = 1, a tick clock, H >= MAX                   *stuck fault condition* (cause RESET_STUCK)
 r = 1, a tick clock, H < MAX                    H := H + 1
 r = 1, not a tick clock                         H held
 r = 0 and r was 1 in the clock before,          *valid press end*; H := 0
@@ -195,10 +197,13 @@ r = 0 otherwise                                 H := 0
 A press therefore counts when it lasted at least MIN ticks; a press that
 lasts more than MAX ticks is a fault in any state but FAULT (the button may
 be stuck or bridged: a later demand would otherwise be followed by an
-unintended restart). A valid press end releases only when it comes in state
-READY with the channels OK; in any other state it has no effect. A short
-press is ignored and counted; it is not a fault. The stuck check does not run
-in state FAULT (H is held at 0 there).
+unintended restart). A valid press end releases only when the whole press,
+from the clock in which r rose to the clock before its end, and the end
+itself came in state READY with the channels OK; otherwise it has no effect,
+so a button pressed before the channels closed never restarts the pair. A short
+press is ignored and counted; it is not a fault. The button is not supervised
+in state FAULT: H is held at 0 there, and a falling edge of r in FAULT is
+neither a valid press end nor a short press.
 
 Clearing a fault
 ----------------
@@ -214,11 +219,14 @@ written through the register port:
   pair needs OK and its start condition to release;
 * a CLEAR write in state FAULT that is not successful has no effect;
 * a CLEAR write with bit p = 1 in a state other than FAULT clears
-  SHORT_COUNT of pair p and nothing else.
+  SHORT_COUNT of pair p and nothing else; a short press that ends in the
+  clock of the write still counts (SHORT_COUNT := 1).
 
 So a fault that one channel caused is never cleared without the other
 channel being tested, and a stuck reset button keeps the pair in FAULT
 until it is released.
+
+.. _dualch-interrupts:
 
 Interrupts
 ==========
@@ -236,7 +244,8 @@ Registers
 
 Register port address width 6. Addresses not listed, and every register or
 bit of a pair p >= ``PAIRS``, read 0 and ignore writes. Every reset value is
-0 except ID, VERSION and PAIRS. The configuration registers (PRESCALE_LO/HI
+0 except ID, VERSION, PAIRS and STATE_p (0x10: both filtered levels are 0,
+the demand term of MODE 0). The configuration registers (PRESCALE_LO/HI
 and every register at 0x10..0x2F) ignore writes while LOCK = 1.
 
 ==============  =============  =======  =====  ====================================================
@@ -265,7 +274,7 @@ addr            name           access   reset  contents
 0x15 + 8p       RST_MIN_HI_p   R/W      0x00   MIN[15:8]
 0x16 + 8p       RST_MAX_LO_p   R/W      0x00   MAX[7:0], ticks
 0x17 + 8p       RST_MAX_HI_p   R/W      0x00   MAX[15:8]
-0x30 + 4p       STATE_p        R        0x00   [1:0] STATE, [2] DEMAND_SEEN, [3] OK, [4] demand,
+0x30 + 4p       STATE_p        R        0x10   [1:0] STATE, [2] DEMAND_SEEN, [3] OK, [4] demand,
                                                [5] discrepant; [7:6] read 0
 0x31 + 4p       CAUSE_p        R        0x00   [0] DISCREPANCY, [1] ANTIVALENCE, [2] RESET_STUCK;
                                                [7:3] read 0
@@ -291,8 +300,9 @@ Reset
 
 ``rst_n`` (through ``reset_sync``) clears every register and counter to the
 reset values above: every pair disabled in WAIT_DEMAND, every output 0, LOCK
-0. A reset in operation drops every ``pair_release`` in the first clock of
-the reset.
+0. A reset in operation drops every ``pair_release`` at the first rising edge
+of ``clk`` after ``rst_n`` falls: the ``reset_sync`` output rises at once and
+the flops take their synchronous reset at that edge.
 
 Known issues
 ============
@@ -305,3 +315,18 @@ Known issues
   length (8-bit debounce, 16-bit times).
 * The unit benches change the pins only at falling clock edges, so the
   metastable case of the synchronizers (one clock more) is not simulated.
+* The system bench runs at ``PAIRS`` = 2 with automatic start only; its
+  program does not clear a fault; the driver's readback is an ideal load and
+  its other safe-state causes are held idle.
+* The random sequences keep the settings small (P <= 3, D <= 3, T below 24
+  ticks, MAX below 18 ticks); the 16-bit values run in directed tests only.
+* The proofs run at ``PAIRS`` = 2 only; 1 and 4 are checked by lint,
+  elaboration and the unit benches.
+* The 16-bit times and PRESCALE are written a byte at a time: between the two
+  writes the pair runs with a mixed value (each write also returns it to
+  WAIT_DEMAND). Configure a pair while it is disabled, then set LOCK.
+* RST_MIN above RST_MAX is not refused: every press is then short or stuck,
+  and a manual-start pair never releases.
+* Everything, ``pair_release`` included, is clocked by ``clk``: a stopped
+  clock holds every output, a release included, at its last value. A clock
+  monitor outside the block (the watchdog's) must catch a stopped ``clk``.

@@ -52,4 +52,5 @@ Where this specification departs from a reference document it says so
 .. include:: icap.rst
 .. include:: lockstep.rst
 .. include:: rom_scrub.rst
+.. include:: dualch.rst
 .. include:: verification.rst

@@ -1,0 +1,8 @@
+# overseer_dualch checkers and their bind file
+-f rtl/regport/check.f
+rtl/dualch/check/dualch_timebase_checker.sv
+rtl/dualch/check/dualch_debounce_checker.sv
+rtl/dualch/check/dualch_pair_checker.sv
+rtl/dualch/check/dualch_regs_checker.sv
+rtl/dualch/check/overseer_dualch_checker.sv
+rtl/dualch/check/dualch_binds.sv
