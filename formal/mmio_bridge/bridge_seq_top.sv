@@ -1,7 +1,11 @@
-// bridge_seq_top: bridge_seq with every input of its interfaces a free input.
+// bridge_seq_top: bridge_seq with every input of its interfaces a free input
+// (parameters default to the block's, so bridge_seq.sby proves the default set).
 module bridge_seq_top
   import mmio_bridge_pkg::*;
-(
+#(
+    parameter int unsigned TARGETS = 4,
+    parameter int unsigned RETRY_LIMIT = 3
+) (
     input  logic                         clk,
     input  logic                         rst,
     input  logic                         cmd_event,
@@ -40,7 +44,10 @@ module bridge_seq_top
   assign bus_write        = bus.write;
   assign bus_read         = bus.read;
 
-  bridge_seq u_seq (
+  bridge_seq #(
+      .TARGETS    (TARGETS),
+      .RETRY_LIMIT(RETRY_LIMIT)
+  ) u_seq (
       .clk        (clk),
       .rst        (rst),
       .mmio       (mmio),
