@@ -725,3 +725,7 @@ Known issues
   that end Q2 and Q4.
 * ``rom_we`` and ``rom_re`` at times the sequencer never drives them are
   reached only by the random bench's disturbed pins.
+* In the system bench (``scrub_system_*``) the IRQ pins are tied low, so no
+  interrupt entry meets a stolen read; only the program sets REF and LEARN;
+  LOCK, SELFTEST, SINGLE, RANGE_ERR and WRITE_LOCKED run in the unit benches
+  only; only ``RAM_BANKS`` 2 and ``BAUD_DIV`` 5 are run.
