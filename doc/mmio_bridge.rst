@@ -241,8 +241,10 @@ Known issues
   register).
 * The unit benches (``mmio_bridge_t4``, ``mmio_bridge_t3``) drive the target
   read data from the bench in every clock, not from a register-port slave;
-  the system bench (``system_wdt``) checks the watchdog's port accesses
-  against the watchdog model but does not run the bridge model.
+  the system bench ``system_wdt`` checks the watchdog's port accesses
+  against the watchdog model but does not run the bridge model; the
+  scrubber's system bench (``scrub_system_*``) runs the bridge model in every
+  clock, with the scrubber and the safe-state driver as targets.
 * OVERRUN from a CMD write event in the last S_WAIT clock is not reachable
   from the sequencer: the CPU or host write that makes that event falls in
   the S_STRB clock and takes the status strobe's register, so the status is
