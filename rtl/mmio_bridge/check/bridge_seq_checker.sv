@@ -84,6 +84,14 @@ module bridge_seq_checker
     field_strobe == ((state_q == StateDataStrobe) || (state_q == StateStatusStrobe)))
   else $error("bridge_seq: field strobe outside a STROBE state");
 
+  // Mirror of formal/mmio_bridge/bridge_state.sby: only named states after reset.
+  a_state_named :
+  assert property (@(posedge clk) disable iff (rst || !started)
+    (state_q == StateIdle) || (state_q == StateIssue) || (state_q == StateDataStrobe)
+      || (state_q == StateDataWait) || (state_q == StateStatusStrobe)
+      || (state_q == StateStatusWait))
+  else $error("bridge_seq: state register outside the named states");
+
   a_strobe_then_wait :
   assert property (@(posedge clk) disable iff (rst || !started)
     field_strobe |=> !field_strobe
