@@ -457,6 +457,22 @@ not run with planted faults.
 Tests (from this chapter)
 =========================
 
+The sequencer's top-level command tests (every test of ``test_commands``,
+the HALT latency test included) run unchanged on the pair
+(``lockstep_pair_commands``, ``BAUD_DIV`` 4, ``DELAY`` 2) in the pair's
+environment: a rise of ``lockstep_error`` fails the test in the clock it
+happens, and each state read-back also finds the comparator comparing and the
+shadow's RAM and architectural registers equal to the master's. Program words
+and RAM bytes that a test changes directly are written in the middle of a
+clock, in the master first and in the shadow ``DELAY`` clocks later.
+Interrupt-driven programs (``lockstep_pair_irq``): an ISR counting the flags
+it sees per pin, and random instruction streams with an interrupt prolog,
+with IRQ pulses on random pins at random clocks while they run; the ISA model
+takes each edge two clocks later than at a bare ``overseer_seq_top`` (the
+pair's input stage). Every fetch and MMIO event of the run is compared in its
+clock, and the final state, stack entries included, is read back; the
+random-program test reads the stack entries back too.
+
 On models written from this chapter: the pair runs a command flow through
 the sequencer's top-level environment and frame model (every command, a
 field-port write, a program run, a bad-CRC NAK) and a random program without
@@ -490,17 +506,21 @@ Known issues
   checking only once it has seen its reset at a clock edge, and
   ``lockstep_pair`` runs with all checkers on. Hardware, whose asynchronous
   clear is level-sensitive, is not affected.
-* The pair runs one command flow with every command (``lockstep_pair``,
-  ``test_command_flow``) and random programs, not the sequencer's whole
-  ``top_commands`` bench: that bench drives the pins of ``tb_overseer_seq``
-  and does not watch the comparator's error outputs.
+* The pair runs the whole ``top_commands`` module
+  (``lockstep_pair_commands``) but no other top-level bench:
+  ``top_commands_banks16_sync``, ``top_races``, the glitch and halt-figure
+  benches and the release benches run on a bare ``overseer_seq_top`` only.
+  Each parameter set needs its own pair build, and every clock costs two
+  sequencers.
 * The pair's fault benches build without the copies' bound checkers: a
   planted fault in a copy breaks that copy's own invariants (PC changed
   outside a commit, line not high when idle and others), which those checkers
   report and which would stop the simulation.
-* The pair's random-program test does not read the stack entries back: the
-  frame model does not follow the entries above SP that a RETURN or RETLW
-  leaves holding their return address, so it would expect their old values.
-* The pair's tests drive no interrupt into a running program (the frame model
-  follows RUN only to a jump to itself); IRQ edges reach the pair while the
-  core is halted only.
+* ``lockstep_pair_irq`` checks each run on the pins (every fetch and MMIO
+  event, in the model's clock) and in the final state, not instruction by
+  instruction through the observation points; the shadow is checked through
+  the comparator only, plus its RAM and registers at each state read-back.
+* The frame model predicts where a HALT lands only in a program that settles:
+  in the random IRQ streams a pulse set under which the stream does not
+  settle within its slot limit is drawn again (the count is logged; it is 0
+  on the bench's seed).

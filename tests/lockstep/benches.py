@@ -2,7 +2,8 @@
 fixed seed: the default, the pair's five groups, one 1-bit group, and group widths drawn
 once from fixed seeds (the widest set reaches 8 groups and DELAY 15). Benches of the pair
 overseer_seq_lockstep in its harness: without faults at DELAY 2, with planted faults at
-DELAY 3."""
+DELAY 3; the sequencer's top-level command tests (tests/top/test_commands, in the pair's
+environment PairCommandEnv) and interrupt-driven programs on the pair at DELAY 2."""
 
 import random
 
@@ -34,7 +35,8 @@ PAIR_CHECKER = ["rtl/lockstep/check/overseer_seq_lockstep_checker.sv",
                 "rtl/lockstep/check/seq_lockstep_binds.sv"]
 
 
-def pair_bench(name, test_module, seed, delay, copy_checkers=True, baud_div=4):
+def pair_bench(name, test_module, seed, delay, copy_checkers=True, baud_div=4,
+               environment=None):
     """The pair in its harness at a small BAUD_DIV, so that frames take little time."""
     if copy_checkers:
         lists, checker = PAIR_LISTS, []
@@ -46,7 +48,7 @@ def pair_bench(name, test_module, seed, delay, copy_checkers=True, baud_div=4):
         sources=[FORCEABLE] + checker + ["tests/lockstep/tb_overseer_seq_lockstep.sv"],
         parameters={"RAM_BANKS": 2, "BAUD_DIV": baud_div, "DELAY": delay, "ROM_SYNC_READ": 0},
         environment={"TOP_RAM_BANKS": "2", "TOP_BAUD_DIV": str(baud_div),
-                     "LOCKSTEP_DELAY": str(delay)},
+                     "LOCKSTEP_DELAY": str(delay), **(environment or {})},
         seed=seed, timeout_s=600)
 
 
@@ -60,4 +62,8 @@ BENCHES = [
     # Also runs the fault-free tests, without the copies' checkers.
     pair_bench("lockstep_pair_faults", "test_pair_faults,test_pair", 7202, delay=3,
                copy_checkers=False),
+    # The whole top_commands module (test_halt_latency included) at top_commands' BAUD_DIV.
+    pair_bench("lockstep_pair_commands", "top.test_commands", 7203, delay=2,
+               environment={"TOP_ENV": "lockstep.pair_env:PairCommandEnv"}),
+    pair_bench("lockstep_pair_irq", "test_pair_irq", 7204, delay=2),
 ]

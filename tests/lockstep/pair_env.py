@@ -1,7 +1,8 @@
 """Environment of the lockstep pair's harness: the sequencer's top-level environment
 (frame model, UART models, program memory, state read-back through the master copy), plus
 the comparator's register port, a watch on lockstep_error, and single-flop faults
-deposited or forced in either copy."""
+deposited or forced in either copy. PairCommandEnv is the environment in which the
+sequencer's top-level tests run on the pair: any mismatch fails the test at once."""
 
 import os
 
@@ -10,8 +11,9 @@ from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, ValueChange
 
 from model import lockstep_model as lm
+from model.isa_model import RAM_WORD_WIDTH, ram_word
 from model.reg_port import PortSample, check_clock
-from top.top_env import TopEnv, now_ps
+from top.top_env import CLOCK_PS, TopEnv, clock_index, deposit_ram_word, now_ps
 
 RAM_BANKS = int(os.environ.get("TOP_RAM_BANKS", "2"))
 BAUD_DIV = int(os.environ.get("TOP_BAUD_DIV", "4"))
@@ -31,12 +33,16 @@ GROUP_FLOPS = {
 
 class PairEnv(TopEnv):
     TOP_PATH = "u_pair.u_master"
+    # A rise of lockstep_error fails the test in the clock it happens.
+    FAIL_ON_MISMATCH = False
 
-    def __init__(self, dut, seed=1):
-        super().__init__(dut, ram_banks=RAM_BANKS, baud_div=BAUD_DIV, seed=seed)
+    def __init__(self, dut, seed=1, ram_banks=RAM_BANKS, baud_div=BAUD_DIV):
+        super().__init__(dut, ram_banks=ram_banks, baud_div=baud_div, seed=seed)
         self.delay = DELAY
         self.error_rises = []  # times at which lockstep_error rose
         self.watch = None
+        self.harness_writes = []  # program-memory and RAM writes for the next falling edge
+        self.writer = None
 
     async def start(self, boot_halt=1):
         for name in ("reg_addr", "reg_wdata", "reg_write", "reg_read"):
@@ -50,6 +56,10 @@ class PairEnv(TopEnv):
             await ValueChange(signal)
             if int(signal.value) == 1:
                 self.error_rises.append(now_ps())
+                if self.FAIL_ON_MISMATCH:
+                    raise AssertionError(
+                        f"lockstep_error rose at {now_ps()} ps (clock {clock_index(now_ps())}): "
+                        "the copies differed in the clock before")
 
     def side(self, name):
         return getattr(self.dut.u_pair, name)
@@ -69,6 +79,59 @@ class PairEnv(TopEnv):
     async def pin_reset(self, clocks=10, sync_memories=True):
         await super().pin_reset(clocks=clocks, sync_memories=sync_memories)
         self.error_rises.clear()
+
+    # --- writes behind the host's back (core halted) --------------------------------
+    # Made in the middle of a clock, at the next falling edge: a program word changed in
+    # the time step of a rising edge would race the sampling of rom_data by the master and
+    # by the shadow's input delay (the pair's checker compares the two).
+    def between_edges(self, write):
+        self.harness_writes.append(write)
+        if self.writer is None or self.writer.done():
+            self.writer = cocotb.start_soon(self._write_between_edges())
+
+    async def _write_between_edges(self):
+        await FallingEdge(self.dut.clk)
+        while self.harness_writes:
+            self.harness_writes.pop(0)()
+
+    def load_program(self, words, base=0):
+        """The model at once, the program memory at the next falling edge."""
+        words = list(words)
+        for offset, word in enumerate(words):
+            self.model.prog[base + offset] = word
+
+        def write():
+            for offset, word in enumerate(words):
+                self.dut.prog_mem[base + offset].value = word
+        self.between_edges(write)
+
+    def deposit_ram(self, address, value):
+        """The byte changed in both copies, in the middle of a clock: in the master at the
+        next falling edge, in the shadow DELAY clocks later, so that the shadow still runs
+        the master's sequence of states DELAY clocks later."""
+        self.between_edges(lambda: self._deposit_both(
+            lambda top: deposit_ram_word(top, address, value)))
+
+    def deposit_ram_image(self, ram):
+        """Every RAM byte of both copies, with good parity, as deposit_ram does; the model
+        takes the image."""
+        bits = 0
+        for address, value in enumerate(ram):
+            bits |= ram_word(value) << (RAM_WORD_WIDTH * address)
+
+        def write(top):
+            top.u_core.u_data_ram.storage.value = bits
+        self.between_edges(lambda: self._deposit_both(write))
+        self.model.ram = list(ram)
+        self.model.ram_bad_parity = set()
+
+    def _deposit_both(self, write):
+        write(self.top)
+
+        async def shadow_later():
+            await Timer(self.delay * CLOCK_PS, unit="ps")
+            write(self.side("u_shadow"))
+        cocotb.start_soon(shadow_later())
 
     # --- the comparator's register port -------------------------------------------
     async def port_sequence(self, accesses):
@@ -132,6 +195,32 @@ class PairEnv(TopEnv):
 
     async def bit_times(self, bits):
         await Timer(int(bits * self.bit_ps), unit="ps")
+
+
+class PairCommandEnv(PairEnv):
+    """The pair as the sequencer's top-level tests see it (TOP_ENV of their benches): the
+    master's pins and views, every lockstep_error rise a failure; each state read-back also
+    finds the comparator comparing, with no error, and the halted or idle shadow in the
+    master's state (its RAM and architectural registers)."""
+
+    FAIL_ON_MISMATCH = True
+
+    async def check_state(self, registers=True, stack=True):
+        await super().check_state(registers=registers, stack=stack)
+        self.check_shadow_state()
+        await self.expect_comparing("state read-back")
+
+    def check_shadow_state(self):
+        shadow = self.side("u_shadow")
+        master_ram = self.top.u_core.u_data_ram.storage.value.to_unsigned()
+        shadow_ram = shadow.u_core.u_data_ram.storage.value.to_unsigned()
+        assert shadow_ram == master_ram, "the shadow's RAM differs from the master's"
+        for name in ("obs_pc", "obs_w", "obs_status", "obs_bank", "obs_fsr", "obs_intcon",
+                     "obs_sp", "obs_int_en", "obs_intreg"):
+            master_value = int(getattr(self.top.u_core, name).value)
+            shadow_value = int(getattr(shadow.u_core, name).value)
+            assert shadow_value == master_value, (
+                f"shadow {name} = {shadow_value:#x}, master {master_value:#x}")
 
 
 # A counted loop of MMIO writes and reads (RAM 0x020 counts), ending in a jump to itself.

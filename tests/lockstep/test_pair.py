@@ -82,7 +82,8 @@ async def test_command_flow(dut):
 @cocotb.test()
 async def test_random_program(dut):
     """A random program (forward jumps, skips, calls, MMIO and SFR accesses) run to its end
-    by RUN, then HALT; RAM, MMIO and registers as the ISA model says; no mismatch."""
+    by RUN, then HALT; RAM, MMIO, registers and stack entries as the ISA model says; no
+    mismatch."""
     env = await started(dut, seed=202)
     rng = env.rng
     for run in range(2):
@@ -94,9 +95,8 @@ async def test_random_program(dut):
         await env.command(fm.CmdRun, expect=fm.StatusAck)
         await ClockCycles(dut.clk, 4 * slots + 64)
         await env.command(fm.CmdHalt, expect=fm.StatusAck)
-        # Entries above SP keep popped return addresses, which the frame model does not
-        # follow: the stack entries are not read back here.
-        await env.check_state(stack=False)
+        # The stack entries too: those above SP hold the return addresses of the pushes.
+        await env.check_state()
         await env.expect_comparing(f"random program {run}")
 
 

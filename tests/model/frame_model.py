@@ -359,10 +359,14 @@ class BlockModel:
         isa.halt_cause = core.halt_cause
         isa.w, isa.status, isa.bank, isa.fsr = core.w, core.status, core.bank, core.fsr
         isa.intcon, isa.pc, isa.intreg, isa.int_en = core.intcon, core.pc, core.intreg, core.int_en
-        # Unknown entries below SP are carried as None; popping one is a model limit.
-        isa.stack = [None if core.stack_low[entry] is None or core.stack_high[entry] is None
-                     else (core.stack_high[entry] << 8) | core.stack_low[entry]
-                     for entry in range(core.sp)]
+        # Every entry, in use or not: a push writes entry SP, a pop leaves its entry as it
+        # is, so an entry above SP holds what was last written to it (the specification's
+        # stack). Unknown entries are carried as None; popping one is a model limit.
+        isa.stack_entries = [
+            None if core.stack_low[entry] is None or core.stack_high[entry] is None
+            else (core.stack_high[entry] << 8) | core.stack_low[entry]
+            for entry in range(StackDepth)]
+        isa.stack = isa.stack_entries[:core.sp]
         isa.mmio = list(self.mmio)
         return isa
 
@@ -376,7 +380,7 @@ class BlockModel:
         core.w, core.status, core.bank, core.fsr = isa.w, isa.status, isa.bank, isa.fsr
         core.intcon, core.pc, core.intreg, core.int_en = isa.intcon, isa.pc, isa.intreg, isa.int_en
         core.sp = len(isa.stack)
-        for entry, address in enumerate(isa.stack):
+        for entry, address in enumerate(isa.stack_entries):
             if address is not None:
                 core.stack_low[entry] = address & 0xFF
                 core.stack_high[entry] = address >> 8
@@ -399,7 +403,11 @@ class BlockModel:
         if not isa.squash_next and mnemonic in ("RETURN", "RETLW") and isa.stack \
                 and isa.stack[-1] is None:
             raise ModelLimit("return to an unknown stack entry")
-        return isa.step()
+        depth = len(isa.stack)
+        slot = isa.step()
+        if len(isa.stack) > depth:
+            isa.stack_entries[depth] = isa.stack[-1]  # the push wrote entry SP
+        return slot
 
     def step_instruction(self):
         """STEP: one instruction plus a due interrupt entry, then halted (no breakpoint check
@@ -425,6 +433,35 @@ class BlockModel:
                 return
         raise ModelLimit("the program does not settle in a jump to itself")
 
+    def follow_run(self, irq_rises=(), slot_limit=2000):
+        """The program a RUN started (execute with follow_run=False), with IRQ pin rises:
+        each (pin, clock) rises at the core's own pin during that model clock, clock 0 being
+        the Q1 of the run's first slot. Executes slot by slot, the IF sets timed by the ISA
+        model, until the core sits in a jump to itself with every IF set made and no
+        interrupt due, or halts (breakpoint, fault). Returns the SlotResults and the first
+        model clock from which the state holds still: the first slot not executed, and no
+        IF set still to come."""
+        if self.halted:
+            raise AssertionError("follow_run: the core is halted")
+        isa = self._isa()
+        for pin, clock in irq_rises:
+            isa.add_irq_edge(pin, clock)
+        last_set = max((clock for clock, _bits in isa.irq_flag_sets), default=-1)
+        slots = []
+        for _ in range(slot_limit):
+            if (isa.clock > last_set and isa.at_self_loop()
+                    and not self._isa_interrupt_due(isa) and isa.matching_breakpoint() is None):
+                break
+            slots.append(self._isa_slot(isa))
+            if isa.halted:
+                # Edges set IF while the core is halted too.
+                isa.advance_to(max(isa.clock, last_set))
+                break
+        else:
+            raise ModelLimit(f"the program does not settle within {slot_limit} slots")
+        self._take_isa(isa)
+        return slots, max(isa.clock, last_set + 1)
+
     # --- commands -------------------------------------------------------------
     @staticmethod
     def legal_length(command, length):
@@ -449,10 +486,12 @@ class BlockModel:
             return Response(NakBadLength, frame[2])
         return None
 
-    def execute(self, frame, mmio_lost=False):
+    def execute(self, frame, mmio_lost=False, follow_run=True):
         """Expected response of one complete request frame; applies its effect.
 
-        mmio_lost: the test knows that this MMIO_WRITE collides with a CPU write."""
+        mmio_lost: the test knows that this MMIO_WRITE collides with a CPU write.
+        follow_run=False: a RUN only starts the core; the test follows the program with
+        follow_run() (for programs that IRQ edges reach while they run)."""
         frame = bytes(frame)
         nak = self.frame_check(frame)
         if nak is not None:
@@ -462,7 +501,7 @@ class BlockModel:
         if (self.last_ack is not None and self.last_ack[:2] == (seq, crc)
                 and command not in READ_COMMANDS):
             return self.last_ack[2]
-        response = self._execute(command, seq, frame[4:-2], mmio_lost)
+        response = self._execute(command, seq, frame[4:-2], mmio_lost, follow_run)
         if response.status == StatusAck:
             self.last_ack = (seq, crc, response)
         return response
@@ -470,7 +509,7 @@ class BlockModel:
     def _pc_payload(self):
         return be16(self.core.pc)
 
-    def _execute(self, command, seq, payload, mmio_lost):
+    def _execute(self, command, seq, payload, mmio_lost, follow_run=True):
         core = self.core
 
         def ack(data=b""):
@@ -497,6 +536,8 @@ class BlockModel:
                 return nak(NakCoreFaulted)
             if self.halted:
                 self.halted = False
+                if not follow_run:
+                    return ack()
                 self.run_until_settled()
                 if self.faulted:
                     self.halted = True

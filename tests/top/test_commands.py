@@ -2,15 +2,20 @@
 every NAK cause with the block state read back unchanged, the line-error timing (idle gap,
 inter-byte timeout), retransmission, busy, a pin reset in the middle of a frame and of a
 character, and the HALT command latency. test_commands_banks16 adds random command
-sequences and a frame of every legal LEN."""
+sequences and a frame of every legal LEN.
 
+The tests reach the harness through its environment: TopEnv around tb_overseer_seq, or,
+named by TOP_ENV ("module:Class"), the environment of another harness with the same pins
+and direct views, such as the lockstep pair's."""
+
+import importlib
 import os
 
 import cocotb
 from model import frame_model as fm
 from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer
-from top_env import (CLOCK_PS, EventCounter, TopEnv, load_source, now_ps, poke, pulse_irq,
-                     set_pc)
+from top.top_env import (CLOCK_PS, EventCounter, TopEnv, load_source, now_ps, poke,
+                         pulse_irq, set_pc)
 from lib import cover
 
 # The bench's parameters, from tests/run.py.
@@ -25,8 +30,17 @@ HALT_LATENCY_LIMIT = 4  # clocks, dbg.halt_req to core_halted
 PHASE_NAMES = {1: "Q1", 2: "Q2", 4: "Q3", 8: "Q4"}
 
 
+def environment_class():
+    """TopEnv, or the class TOP_ENV names."""
+    module, _, name = os.environ.get("TOP_ENV", "").partition(":")
+    return getattr(importlib.import_module(module), name) if module else TopEnv
+
+
+ENVIRONMENT = environment_class()
+
+
 async def started_env(dut, seed):
-    env = TopEnv(dut, ram_banks=RAM_BANKS, baud_div=BAUD_DIV, seed=seed)
+    env = ENVIRONMENT(dut, ram_banks=RAM_BANKS, baud_div=BAUD_DIV, seed=seed)
     await env.start(boot_halt=1)
     env.fill_program_idle()
     return env
@@ -779,7 +793,7 @@ async def timed_halt(env):
     clocks from the CRC_LO beat on rx_bytes to dbg.halt_req, clocks from dbg.halt_req to
     core_halted, and the core phase in the clock of the request."""
     dut = env.dut
-    top = dut.u_top
+    top = env.top
     valid, ready = top.rx_bytes.valid, top.rx_bytes.ready
     halt_req = top.dbg.halt_req
     phase = top.u_core.phase_bus.phase

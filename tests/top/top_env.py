@@ -129,11 +129,7 @@ class TopEnv:
 
     def deposit_ram(self, address, value):
         """Change one RAM byte behind the host's back, with good parity (core halted)."""
-        storage = self.top.u_core.u_data_ram.storage
-        bits = storage.value.to_unsigned()
-        shift = RAM_WORD_WIDTH * address
-        mask = (1 << RAM_WORD_WIDTH) - 1
-        storage.value = (bits & ~(mask << shift)) | (ram_word(value) << shift)
+        deposit_ram_word(self.top, address, value)
 
     def prog_contents(self):
         return [int(self.dut.prog_mem[index].value) for index in range(fm.PROG_WORDS)]
@@ -203,16 +199,20 @@ class TopEnv:
         await self.send(frame)
         return await self.receive(timeout_ps)
 
-    async def command(self, command, payload=b"", expect=None, mmio_lost=False, **frame_args):
+    async def command(self, command, payload=b"", expect=None, mmio_lost=False,
+                      follow_run=True, **frame_args):
         """Send one request with the next SEQ; check the response against the model."""
         frame = fm.request(command, self.next_seq(), payload, **frame_args)
-        return await self.frame(frame, expect=expect, mmio_lost=mmio_lost)
+        return await self.frame(frame, expect=expect, mmio_lost=mmio_lost,
+                                follow_run=follow_run)
 
-    async def frame(self, frame, expect=None, mmio_lost=False):
+    async def frame(self, frame, expect=None, mmio_lost=False, follow_run=True):
+        """follow_run=False: the model only starts the core on a RUN (the frame model's
+        follow_run() follows the program)."""
         state = "halted" if self.model.halted else "running"
         last = self.model.last_ack
         repeated = last is not None and last[:2] == (frame[2], fm.frame_crc(frame))
-        expected = self.model.execute(frame, mmio_lost=mmio_lost)
+        expected = self.model.execute(frame, mmio_lost=mmio_lost, follow_run=follow_run)
         actual = await self.transact(frame)
         assert fm.response_matches(expected, actual), (
             f"request {frame.hex()}: expected {expected}, got {actual}")
@@ -314,6 +314,15 @@ class TopEnv:
 
     async def idle_bits(self, bits):
         await Timer(int(round(bits * self.bit_ps)), unit="ps")
+
+
+def deposit_ram_word(top, address, value):
+    """One RAM byte of the overseer_seq_top instance top, with good parity, by a deposit."""
+    storage = top.u_core.u_data_ram.storage
+    bits = storage.value.to_unsigned()
+    shift = RAM_WORD_WIDTH * address
+    mask = (1 << RAM_WORD_WIDTH) - 1
+    storage.value = (bits & ~(mask << shift)) | (ram_word(value) << shift)
 
 
 class EventCounter:
