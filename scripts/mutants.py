@@ -4,6 +4,11 @@ Candidate lines are the statements of the design's RTL (file lists below; no pac
 interfaces, checkers, declarations or comments), split into control and datapath. shuf draws
 the lines from a fixed seed, so the draw is re-made the same way after the RTL changes. Each
 fault goes into its own copy under build/mutants/<n>/; the product is never modified.
+
+The companion blocks' draw (--companions) is stratified by block, so that every block gets
+at least four faults: for each class, shuf (same seed) first draws COMPANION_PER_BLOCK_CLASS
+lines within each block, then the rest of the class across all blocks from the lines not
+yet drawn. A fault may name several benches, run in turn up to the first that fails.
 """
 
 import argparse
@@ -23,6 +28,7 @@ WORK = REPO / "build" / "mutants"
 TABLE = REPO / "doc" / "mutants.rst"
 SEED = 2026
 PER_CLASS = 15  # control and datapath
+PER_BLOCK_CLASS = 0  # the sequencer's draw is not stratified by unit
 FILE_LISTS = ["rtl/overseer_seq.f"]  # the companion blocks have their own draw (--companions)
 BENCH_OF_DIR = {}  # a bench for every file under a folder
 SKIPPED_FILES = re.compile(r"^rtl/(pkg|if)/|_if\.sv$")  # packages and interfaces only
@@ -54,21 +60,44 @@ BENCH_OF = {
 }
 CORE_BENCH = "core_isa_banks1"  # the other units of rtl/core/
 
-# The companion blocks' own draw (--companions): their design lists, the shared
-# sequencer library left to the sequencer's draw, and each block's unit bench
-# (the driver's at safe value 0xA5, so that both gate kinds of its safe path exist).
+# The companion blocks' own draw (--companions): one design list per block (the block is
+# named by the list's folder; a library wrapper belongs to the block whose list names it),
+# the shared sequencer library left to the sequencer's draw, and the benches of each file:
+# "bench", "bench::test,test", or several of these separated by spaces, run in turn until
+# one fails. The driver's bench is the one at safe value 0xA5, so that both gate kinds of its
+# safe path exist; the input capture's FIFO and timebase need the FIFO bench beside the
+# release 1.0 one (both are built at CHANNELS 4, so they share one build).
 COMPANION_LISTS = ["rtl/wdt/wdt.f", "rtl/mmio_bridge/mmio_bridge.f", "rtl/icap/icap.f",
-                   "rtl/safe_out/safe_out.f", "rtl/lockstep/seq_lockstep.f"]
+                   "rtl/safe_out/safe_out.f", "rtl/lockstep/seq_lockstep.f",
+                   "rtl/rom_scrub/rom_scrub.f", "rtl/dualch/dualch.f"]
 COMPANION_SKIPPED = re.compile(r"^rtl/(pkg|if|regport|core|host|uart|mmio|top)/|_if\.sv$|_pkg\.sv$"
                                r"|^rtl/lib/(sync_2ff|reset_sync|ram_1r1w_flop)\.sv$")
-COMPANION_PER_CLASS = 5
+COMPANION_PER_CLASS = 15
+# The stratified draw: this many lines of each class from every block first.
+COMPANION_PER_BLOCK_CLASS = 2
+# Benches of one block with the same parameters share one build and are named together.
+WDT_BENCHES = "wdt_directed wdt_clock_monitor"
+ICAP_BENCHES = "icap_c4 icap_fifo_c4"
+ICAP_FIFO_BENCHES = "icap_fifo_c4 icap_c4"
 COMPANION_BENCH_OF = {
-    "rtl/lib/cdc_handshake.sv": "wdt_directed",
+    "rtl/lib/cdc_handshake.sv": WDT_BENCHES,
+    "rtl/wdt/wdt_clock_mon.sv": "wdt_clock_monitor wdt_directed",
+    "rtl/lib/ram_1rnw_flop.sv": ICAP_FIFO_BENCHES,
+    "rtl/icap/icap_fifo.sv": ICAP_FIFO_BENCHES,
+    "rtl/icap/icap_timebase.sv": ICAP_FIFO_BENCHES,
+    "rtl/lib/async_pulse_catch.sv": "safe_out_o8_a5",
     "rtl/lockstep/overseer_seq_lockstep.sv": "lockstep_pair_faults",
 }
-COMPANION_BENCH_OF_DIR = {"rtl/wdt/": "wdt_directed", "rtl/mmio_bridge/": "mmio_bridge_t4",
-                          "rtl/icap/": "icap_c4", "rtl/safe_out/": "safe_out_o8_a5",
-                          "rtl/lockstep/": "lockstep_cmp_pair_groups"}
+COMPANION_BENCH_OF_DIR = {"rtl/wdt/": WDT_BENCHES, "rtl/mmio_bridge/": "mmio_bridge_t4",
+                          "rtl/icap/": ICAP_BENCHES, "rtl/safe_out/": "safe_out_o8_a5",
+                          "rtl/lockstep/": "lockstep_cmp_pair_groups",
+                          "rtl/rom_scrub/": "rom_scrub_async rom_scrub_sync",
+                          "rtl/dualch/": "dualch_p2"}
+# Companion survivors proved equivalent or waived (at most two), as EQUIVALENT and WAIVED.
+# proved_equivalent() reads overseer_seq_top, which holds no companion block: an entry in
+# COMPANION_EQUIVALENT needs the block's own top there first (main refuses one until then).
+COMPANION_EQUIVALENT = {}
+COMPANION_WAIVED = {}
 # Faults whose unit bench misses them, by file and old text: the sharper bench that runs.
 BENCH_OVERRIDE = {
     # The skip-and-interrupt resume PC: only the interrupt bench ends a skip with an entry.
@@ -255,19 +284,70 @@ def candidates():
     return result
 
 
+def shuf(keys, count):
+    """count of keys by shuf, from a keystream seeded by SEED, as the coreutils manual
+    suggests: a periodic source such as the output of yes draws lines in clusters."""
+    if count <= 0:
+        return []
+    return subprocess.run(
+        ["bash", "-c", f"shuf -n {count} --random-source=<(openssl enc -aes-256-ctr "
+                       f"-pass pass:{SEED} -nosalt </dev/zero 2>/dev/null)"],
+        input="\n".join(keys) + "\n", capture_output=True, text=True, check=True,
+    ).stdout.split()
+
+
+def block_of():
+    """The block of each design file: the folder of the first file list that names it."""
+    blocks = {}
+    for file_list in FILE_LISTS:
+        for path in sh(["scripts/filelist.sh", file_list]).stdout.split():
+            blocks.setdefault(path, Path(file_list).parent.name)
+    return blocks
+
+
+def block_quotas(every):
+    """The stratified draw's quota of each block and class: PER_BLOCK_CLASS lines of each
+    class, a class short of lines made up from the block's other class."""
+    blocks = block_of()
+    available = {}
+    for path, _, _, kind, _ in every:
+        counts = available.setdefault(blocks[path], {"control": 0, "datapath": 0})
+        counts[kind] += 1
+    quotas = {}
+    for block in dict.fromkeys(blocks.values()):
+        counts = available.get(block, {"control": 0, "datapath": 0})
+        base = {kind: min(PER_BLOCK_CLASS, counts[kind]) for kind in counts}
+        quota = {kind: min(counts[kind], base[kind] + PER_BLOCK_CLASS - base[other])
+                 for kind, other in (("control", "datapath"), ("datapath", "control"))}
+        if sum(quota.values()) < 2 * PER_BLOCK_CLASS:
+            sys.exit(f"mutants: block {block} has {sum(counts.values())} candidate lines, "
+                     f"fewer than {2 * PER_BLOCK_CLASS}")
+        quotas[block] = quota
+    return blocks, quotas
+
+
 def draw():
-    """The faults: PER_CLASS lines of each class by shuf from SEED, one fault per line."""
+    """The faults: PER_CLASS lines of each class by shuf from SEED, one fault per line.
+    With PER_BLOCK_CLASS (the companion draw), stratified: first shuf within each block and
+    class (the block's quota), then the rest of each class by shuf across all blocks from the
+    lines not yet drawn."""
     faults = []
     every = candidates()
+    if PER_BLOCK_CLASS:
+        blocks, quotas = block_quotas(every)
     for kind in ("control", "datapath"):
         keys = [f"{path}:{number}" for path, number, _, line_kind, _ in every if line_kind == kind]
-        drawn = subprocess.run(
-            # A keystream seeded by SEED, as the coreutils manual suggests: a periodic
-            # source such as the output of yes draws lines in clusters.
-            ["bash", "-c", f"shuf -n {PER_CLASS} --random-source=<(openssl enc -aes-256-ctr "
-                           f"-pass pass:{SEED} -nosalt </dev/zero 2>/dev/null)"],
-            input="\n".join(keys) + "\n", capture_output=True, text=True, check=True,
-        ).stdout.split()
+        if not PER_BLOCK_CLASS:
+            drawn = shuf(keys, PER_CLASS)
+        else:
+            drawn = []
+            for block, quota in quotas.items():
+                drawn += shuf([key for key in keys if blocks[key.split(":")[0]] == block],
+                              quota[kind])
+            if len(drawn) > PER_CLASS:
+                sys.exit(f"mutants: the block quotas take {len(drawn)} {kind} lines, "
+                         f"more than {PER_CLASS}")
+            drawn += shuf([key for key in keys if key not in drawn], PER_CLASS - len(drawn))
         for key in drawn:
             path, number, line, _, continuation = next(
                 entry for entry in every if f"{entry[0]}:{entry[1]}" == key)
@@ -388,7 +468,7 @@ def write_table(faults):
 
     rows = [[str(fault["index"]), f"{fault['path'].removeprefix('rtl/')}:{fault['number']}",
              fault["kind"], fault["operator"], cell(fault["old"]), cell(fault["new"]),
-             fault["bench"].partition("::")[0] + "::" + fault["note"]
+             fault["caught_by"].partition("::")[0] + "::" + fault["note"]
              if fault["result"] == "killed" and fault["note"] else fault["bench"],
              fault["result"] + ("" if fault["result"] == "killed" else f" ({fault['note']})"
                                 if fault["note"] else "")] for fault in faults]
@@ -397,11 +477,29 @@ def write_table(faults):
     killed = sum(fault["result"] == "killed" for fault in faults)
     lines = [".. Generated by scripts/mutants.py (make mutants); do not edit by hand.", "",
              "These are deliberate test faults. Each one was applied to its own copy of the",
-             f"tree under ``{WORK.relative_to(REPO)}/``, never to the product RTL, and its bench was run",
+             f"tree under ``{WORK.relative_to(REPO)}/``, never to the product RTL, and "
+             f"{'its benches were' if PER_BLOCK_CLASS else 'its bench was'} run",
              f"there. Seed {SEED}, {PER_CLASS} control and {PER_CLASS} datapath lines;",
              f"{killed} of {len(faults)} faults killed.", "",
              ".. list-table:: Deliberate test faults and the tests that catch them",
              "   :header-rows: 1", ""]
+    if PER_BLOCK_CLASS:
+        blocks = block_of()
+        per_block = {}
+        for fault in faults:
+            counts = per_block.setdefault(blocks[fault["path"]], {"control": 0, "datapath": 0})
+            counts[fault["kind"]] += 1
+        at = lines.index(".. list-table:: Deliberate test faults and the tests that catch them")
+        lines[at:at] = [
+            "The draw is stratified by block: shuf, from the same keystream, first draws",
+            f"{PER_BLOCK_CLASS} control and {PER_BLOCK_CLASS} datapath lines within each block "
+            "(a block short of",
+            "lines of one class makes them up from its other class), then the rest of each",
+            "class across all blocks from the lines not yet drawn. A library wrapper counts",
+            "with the block whose file list names it. A fault that names several benches",
+            "runs them in turn, up to the first that fails. Lines per block (control +",
+            "datapath): " + ", ".join(f"{block} {counts['control']} + {counts['datapath']}"
+                                      for block, counts in per_block.items()) + ".", ""]
     for row in [header] + rows:
         lines.append(f"   * - {row[0]}")
         lines += [f"     - {value}" for value in row[1:]]
@@ -419,8 +517,14 @@ def main():
     args = parser.parse_args()
     if args.companions:
         global FILE_LISTS, SKIPPED_FILES, PER_CLASS, BENCH_OF, TABLE, WORK
+        global PER_BLOCK_CLASS, EQUIVALENT, WAIVED
         FILE_LISTS, SKIPPED_FILES = COMPANION_LISTS, COMPANION_SKIPPED
         PER_CLASS, BENCH_OF = COMPANION_PER_CLASS, COMPANION_BENCH_OF
+        PER_BLOCK_CLASS = COMPANION_PER_BLOCK_CLASS
+        EQUIVALENT, WAIVED = COMPANION_EQUIVALENT, COMPANION_WAIVED
+        if EQUIVALENT:
+            sys.exit("mutants: eqy reads overseer_seq_top only; no companion fault can be "
+                     "proved equivalent with it")
         BENCH_OF_DIR.update(COMPANION_BENCH_OF_DIR)
         TABLE, WORK = REPO / "doc" / "mutants_companion.rst", REPO / "build" / "mutants_companion"
     faults = draw()
@@ -433,8 +537,8 @@ def main():
     # One clean run per bench, of every test a fault runs: the faults' tests must pass on
     # the product, and its time sets their wall-clock limit.
     clean_specs = {}
-    for fault in faults:
-        bench, _, tests = fault["bench"].partition("::")
+    for spec in (spec for fault in faults for spec in fault["bench"].split()):
+        bench, _, tests = spec.partition("::")
         wanted = clean_specs.setdefault(bench, set())
         wanted |= set(tests.split(",")) if tests else {"*"}
     clean_specs = {bench: bench if "*" in tests else f"{bench}::{','.join(sorted(tests))}"
@@ -452,8 +556,17 @@ def main():
         def run_fault(fault):
             folder = WORK / str(fault["index"])
             make_copy(folder, fault)
-            limit = int(60 + args.timeout_factor * clean[fault["bench"].partition("::")[0]][2])
-            outcome = run_bench(folder, fault["bench"], limit)
+            seconds = 0.0
+            # The limit of each of a fault's benches counts the clean runs of all of them: of
+            # benches that share one simulator build, only the first clean run paid for it.
+            clean_s = sum(clean[spec.partition("::")[0]][2] for spec in fault["bench"].split())
+            for spec in fault["bench"].split():  # in turn, up to the first that does not pass
+                limit = int(60 + args.timeout_factor * clean_s)
+                outcome = run_bench(folder, spec, limit)
+                fault["caught_by"], seconds = spec, seconds + outcome[2]
+                if outcome[0] != "pass":
+                    break
+            outcome = outcome[:2] + (seconds,)
             fault["result"], fault["note"] = judge(fault, outcome)
             print(f"mutant {fault['index']:2d} {fault['path']}:{fault['number']} "
                   f"{fault['kind']:8s} {fault['operator']:16s} {fault['bench']:20s} "
