@@ -23,10 +23,7 @@ GLOBAL_READ_ONLY = (dm.REG_ID, dm.REG_VERSION, dm.REG_PAIRS, dm.REG_RELEASE, dm.
 A, B, BUTTON = 0, 1, 2
 
 
-async def fresh(dut, seed):
-    env = DualchEnv(dut, seed)
-    await env.start()
-    return env
+fresh = DualchEnv.started
 
 
 def bit(value, index):

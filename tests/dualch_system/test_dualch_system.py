@@ -23,8 +23,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, First, ReadOnly, Timer, ValueChange
 
-from dualch.dualch_env import reset_before_clock
 from dualch.dualch_stimulus import bounce_runs, merge_runs
+from lib.regport_env import reset_before_clock
 from model import dualch_model as dm
 from model import safe_out_model as sm
 from safe_out.safe_out_env import Load, check_clock_values

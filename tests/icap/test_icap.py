@@ -22,15 +22,8 @@ GLOBAL_READ_ONLY = (im.REG_ID, im.REG_CHANNELS, im.REG_TIME_LO, im.REG_TIME_HI, 
 UNLISTED = (0x0E, 0x0F, 0x3E, 0x3F)
 
 
-async def fresh(dut, seed):
-    env = IcapEnv(dut, seed)
-    await env.start()
-    return env
-
-
-async def finish(env):
-    await env.check_irq()
-    env.stop()
+fresh = IcapEnv.started
+finish = IcapEnv.finish
 
 
 def bit(value, channel):

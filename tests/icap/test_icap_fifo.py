@@ -20,15 +20,8 @@ NEW_READ_ONLY = (im.REG_TIME_2, im.REG_TIME_3, im.REG_EVENT_0) + TIMESTAMP_BYTES
     im.REG_EVENT_COUNT, im.REG_EVENT_LOST, im.REG_EVENT_DEPTH)
 
 
-async def fresh(dut, seed):
-    env = IcapEnv(dut, seed)
-    await env.start()
-    return env
-
-
-async def finish(env):
-    await env.check_irq()
-    env.stop()
+fresh = IcapEnv.started
+finish = IcapEnv.finish
 
 
 def bit(value, channel):

@@ -19,8 +19,8 @@ from cocotb.simtime import get_sim_time
 from cocotb.triggers import Event, First, Timer, ValueChange
 from cocotbext.uart import UartSink, UartSource
 
-from icap.icap_env import reset_before_clock
 from icap.icap_stimulus import bounce_runs, merge_runs
+from lib.regport_env import reset_before_clock
 from model import frame_model as fm
 from model import icap_model as im
 from system.system_harness import CASES, load_program, program_image, watch_port

@@ -14,8 +14,9 @@ rtl/dualch/dualch_pkg.sv."""
 from dataclasses import dataclass, field
 from pathlib import Path
 
-from model.isa_model import load_package_constants
-from model.reg_port import RegisterMap
+from model import reg_port
+from model.debounce import debounce_edge
+from model.reg_port import Access, RegisterMap  # Access: the strobe that clock() takes
 
 PACKAGE_PATH = Path(__file__).resolve().parents[2] / "rtl" / "dualch" / "dualch_pkg.sv"
 
@@ -54,9 +55,7 @@ PACKAGE_NAMES = {"DualchId": DUALCH_ID, "DualchAddrWidth": ADDR_WIDTH}
 
 def package_mismatches(path=PACKAGE_PATH):
     """(name, specification value, package value) for every constant that differs."""
-    found = load_package_constants(path)
-    return [(name, value, found.get(name)) for name, value in PACKAGE_NAMES.items()
-            if found.get(name) != value]
+    return reg_port.package_mismatches(PACKAGE_NAMES, path)
 
 
 def config_addr(pair, offset=CFG_CONFIG):
@@ -80,15 +79,6 @@ def ok_levels(mode):
 
 
 @dataclass
-class Access:
-    """A register-port strobe of one clock."""
-
-    addr: int
-    write: bool = False
-    data: int = 0
-
-
-@dataclass
 class Pins:
     """The asynchronous inputs, one bit per pair."""
 
@@ -108,19 +98,11 @@ class Filter:
 
     def edge(self, pin, enable, debounce, tick):
         """Returns 1 when the edge accepts a change."""
-        accepted = 0
-        if not enable:
-            self.level, self.count = self.sample, 0
-        elif self.sample == self.level:
-            self.count = 0
-        elif debounce == 0 or (tick and self.count + 1 >= debounce):
-            self.level, self.count = self.sample, 0
-            accepted = 1
-        elif tick:
-            self.count += 1
-            assert self.count <= 0xFF, "K beyond 8 bits in the model"
+        self.level, self.count, accepted = debounce_edge(self.sample, self.level, self.count,
+                                                         enable, debounce, tick)
+        assert self.count <= 0xFF, "K beyond 8 bits in the model"
         self.sample, self.stage1 = self.stage1, pin
-        return accepted
+        return int(accepted)
 
 
 @dataclass
@@ -311,12 +293,7 @@ class DualchModel:
         next clock."""
         release, fault, irq = self.outputs()
         self._next = {}
-        rdata = 0
-        if access is not None:
-            if access.write:
-                self.port.write(access.addr, access.data)
-            else:
-                rdata = self.port.read(access.addr)
+        rdata = self.port.strobe(access)
         self._edge(pins)
         self.cycle += 1
         return release, fault, irq, rdata

@@ -15,8 +15,9 @@ from collections import deque
 from dataclasses import dataclass
 from pathlib import Path
 
-from model.isa_model import load_package_constants
-from model.reg_port import RegisterMap
+from model import reg_port
+from model.debounce import debounce_edge
+from model.reg_port import Access, RegisterMap  # Access: the strobe that clock() takes
 
 PACKAGE_PATH = Path(__file__).resolve().parents[2] / "rtl" / "icap" / "icap_pkg.sv"
 
@@ -66,9 +67,7 @@ PACKAGE_NAMES = {
 
 def package_mismatches(path=PACKAGE_PATH):
     """(name, specification value, package value) for every constant that differs."""
-    found = load_package_constants(path)
-    return [(name, value, found.get(name)) for name, value in PACKAGE_NAMES.items()
-            if found.get(name) != value]
+    return reg_port.package_mismatches(PACKAGE_NAMES, path)
 
 
 def config_addr(channel):
@@ -101,15 +100,6 @@ def latency_clocks(debounce, prescale_zero=True):
 def edge_selects(edge, level):
     """Does EDGE capture an accepted change to `level`?"""
     return bool(edge & (EDGE_RISING if level else EDGE_FALLING))
-
-
-@dataclass
-class Access:
-    """A register-port strobe of one clock."""
-
-    addr: int
-    write: bool = False
-    data: int = 0
 
 
 @dataclass
@@ -296,12 +286,7 @@ class IcapModel:
         irq = self.irq
         self.last_event_irq = self.event_irq
         self._next = {}
-        rdata = 0
-        if access is not None:
-            if access.write:
-                self.port.write(access.addr, access.data)
-            else:
-                rdata = self.port.read(access.addr)
+        rdata = self.port.strobe(access)
         self._edge(pins)
         self.cycle += 1
         return irq, rdata
@@ -323,21 +308,15 @@ class IcapModel:
             sample = self.level_s[channel]
             config = self.config[channel]
             debounce = self.debounce[channel]
-            if not config & ENABLE:
-                self.accepted[channel] = sample
-                self.ticks[channel] = 0
-            elif sample == self.accepted[channel]:
-                self.ticks[channel] = 0
-            elif debounce == 0 or (tick and self.ticks[channel] + 1 >= debounce):
-                self.accepted[channel] = sample
-                self.ticks[channel] = 0
+            self.accepted[channel], self.ticks[channel], accepted = debounce_edge(
+                sample, self.accepted[channel], self.ticks[channel], config & ENABLE, debounce,
+                tick)
+            assert self.ticks[channel] <= 254, "K beyond its range in the model"
+            if accepted:
                 self.accepts.append((channel, self.cycle, sample))
                 if edge_selects(config & 0x3, sample):
                     events.append(channel)
                     self.events.append((channel, self.cycle, sample))
-            elif tick:
-                self.ticks[channel] += 1
-                assert self.ticks[channel] <= 254, "K beyond its range in the model"
         cap_read = updates.get("cap_read", 0)
         pending_set = 0
         overrun_set = 0

@@ -1,8 +1,12 @@
 """The companion register port, from the specification's Register port section: a
 protocol check of one clock's signals, and a register map whose reads may have side
-effects. Master and slave models of every companion block build on it."""
+effects; the strobe of one clock as the models take it; and the check of the constants
+that a block's specification names against its RTL package. Master and slave models of
+every companion block build on it."""
 
 from dataclasses import dataclass
+
+from model.isa_model import load_package_constants
 
 DATA_MASK = 0xFF
 ADDR_WIDTH_MIN = 4
@@ -22,6 +26,23 @@ class PortSample:
     write: int
     read: int
     rdata: int
+
+
+@dataclass
+class Access:
+    """A register-port strobe of one clock."""
+
+    addr: int
+    write: bool = False
+    data: int = 0
+
+
+def package_mismatches(names, path):
+    """(name, specification value, package value) for every constant of `names` (package
+    name -> the specification's value) that differs in the package at `path`."""
+    found = load_package_constants(path)
+    return [(name, value, found.get(name)) for name, value in names.items()
+            if found.get(name) != value]
 
 
 def check_clock(sample, where=""):
@@ -68,3 +89,12 @@ class RegisterMap:
         writer = self.writers.get(address)
         if writer is not None:
             writer(data & DATA_MASK)
+
+    def strobe(self, access):
+        """The strobe of one clock (an Access, or None): a read's value, else 0."""
+        if access is None:
+            return 0
+        if access.write:
+            self.write(access.addr, access.data)
+            return 0
+        return self.read(access.addr)

@@ -8,8 +8,8 @@ import binascii
 from dataclasses import dataclass, field
 from pathlib import Path
 
-from model.isa_model import load_package_constants
-from model.reg_port import RegisterMap
+from model import reg_port
+from model.reg_port import Access, RegisterMap  # Access: the strobe that clock() takes
 
 PACKAGE_PATH = Path(__file__).resolve().parents[2] / "rtl" / "rom_scrub" / "rom_scrub_pkg.sv"
 
@@ -50,9 +50,7 @@ PACKAGE_NAMES = {"ScrubAddrWidth": ADDR_WIDTH, "RomScrubId": SCRUB_ID}
 
 def package_mismatches(path=PACKAGE_PATH):
     """(name, specification value, package value) for every constant that differs."""
-    found = load_package_constants(path)
-    return [(name, value, found.get(name)) for name, value in PACKAGE_NAMES.items()
-            if found.get(name) != value]
+    return reg_port.package_mismatches(PACKAGE_NAMES, path)
 
 
 def word_bytes(word):
@@ -71,15 +69,6 @@ def range_addresses(start, end):
 def reference_crc(memory, start, end):
     """binascii.crc32 of the byte image of memory[start..end]: the expected RESULT."""
     return binascii.crc32(image_of(memory[start:end + 1]))
-
-
-@dataclass
-class Access:
-    """A register-port strobe of one clock."""
-
-    addr: int
-    write: bool = False
-    data: int = 0
 
 
 @dataclass
@@ -267,12 +256,7 @@ class RomScrubModel:
         mem_data = self.mem_data_for(mem_addr)
         self._next = {}
         self._running = pins.core_running
-        rdata = 0
-        if access is not None:
-            if access.write:
-                self.port.write(access.addr, access.data)
-            else:
-                rdata = self.port.read(access.addr)
+        rdata = self.port.strobe(access)
         known = self.known
         outputs = Outputs(mem_addr, mem_re, pins.rom_we, pins.rom_wdata & WORD_MASK, mem_data,
                           self.crc_error_q if known else None,

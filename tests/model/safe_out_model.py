@@ -13,7 +13,7 @@ package_mismatches() compares the ones it names with rtl/safe_out/safe_out_pkg.s
 from dataclasses import dataclass
 from pathlib import Path
 
-from model.isa_model import load_package_constants
+from model import reg_port
 from model.reg_port import RegisterMap
 
 PACKAGE_PATH = Path(__file__).resolve().parents[2] / "rtl" / "safe_out" / "safe_out_pkg.sv"
@@ -54,9 +54,7 @@ CLOCK_HZ = 36.864e6
 
 def package_mismatches(path=PACKAGE_PATH):
     """(name, specification value, package value) for every constant that differs."""
-    found = load_package_constants(path)
-    return [(name, value, found.get(name)) for name, value in SPEC.items()
-            if found.get(name) != value]
+    return reg_port.package_mismatches(SPEC, path)
 
 
 def reachable_seconds(prescale, ticks):

@@ -17,13 +17,27 @@ STEPS = 4000
 
 
 class PassChecker:
-    """Snapshots of the image at every pass start; each result against binascii."""
+    """Snapshots of the image at every pass start; each result against binascii, after
+    every step of the environment (attach wraps env.step)."""
 
     def __init__(self, env):
         self.env = env
         self.snapshots = []  # (start clock, image)
         self.checked = 0
         self.results_seen = 0
+
+    @classmethod
+    def attach(cls, env):
+        checker = cls(env)
+        original_step = env.step
+
+        async def step(access=None):
+            value = await original_step(access)
+            checker.after_step()
+            return value
+
+        env.step = step
+        return checker
 
     def after_step(self):
         events = self.env.model.events
@@ -51,15 +65,7 @@ async def random_traffic(dut):
     rng = env.rng
     model = env.model
     bus = env.bus
-    checker = PassChecker(env)
-    original_step = env.step
-
-    async def step(access=None):
-        value = await original_step(access)
-        checker.after_step()
-        return value
-
-    env.step = step
+    checker = PassChecker.attach(env)
     counts = {"reset_core": 0, "halt": 0, "step": 0, "load": 0, "host_read": 0,
               "soft_error": 0, "block_reset": 0, "lock": 0, "selftest": 0, "learn": 0}
 
@@ -192,15 +198,7 @@ async def disturbed_pins(dut):
     await env.start()
     rng = env.rng
     model = env.model
-    checker = PassChecker(env)
-    original_step = env.step
-
-    async def step(access=None):
-        value = await original_step(access)
-        checker.after_step()
-        return value
-
-    env.step = step
+    checker = PassChecker.attach(env)
     for _round in range(40):
         length = rng.choice((1, 4, 16, 40))
         start = rng.randrange(rm.WORDS - length + 1)
