@@ -723,6 +723,14 @@ Known issues
   RESULT low byte are checked there.
 * Simulation checks neither the timing budget nor the hold at the edges
   that end Q2 and Q4.
+* The running CRC register is loaded on each change or in reset with the
+  reset value in front of D, which maps it to enable flops: written as a
+  reset over its loads it became plain flops on sky130hd, and one bit stayed
+  X after reset in the gate-level simulation (``make gls``). The block's other
+  flops still have their reset and hold in the next-state gates; a reset-only
+  gate-level run with every input unknown found none of them unknown, but a
+  later synthesis can map one differently, and only the flop probe of
+  ``make gls`` would catch it.
 * ``rom_we`` and ``rom_re`` at times the sequencer never drives them are
   reached only by the random bench's disturbed pins.
 * In the system bench (``scrub_system_*``) the IRQ pins are tied low, so no
