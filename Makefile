@@ -10,8 +10,8 @@ WDT_CHECK_LIST := rtl/wdt/check.f
 SAFE_TOP := overseer_safe_out
 SAFE_LIST := rtl/safe_out/safe_out.f
 SAFE_CHECK_LIST := rtl/safe_out/check.f
-SAFE_SMALL := -GOUTPUTS=3 "-GSAFE_VALUE=3'b101"
-SAFE_ONE := -GOUTPUTS=1 "-GSAFE_VALUE=1'b1"
+SAFE_SMALL := -GOUTPUTS=3 "-GSAFE_VALUE=3'b101" -GFAULT_INPUTS=8
+SAFE_ONE := -GOUTPUTS=1 "-GSAFE_VALUE=1'b1" -GFAULT_INPUTS=1
 BRIDGE_TOP := mmio_bridge
 BRIDGE_LIST := rtl/mmio_bridge/mmio_bridge.f
 BRIDGE_CHECK_LIST := rtl/mmio_bridge/check.f
@@ -27,6 +27,12 @@ PAIR_TOP := overseer_seq_lockstep
 PAIR_LIST := rtl/lockstep/seq_lockstep.f
 PAIR_CHECK_LIST := rtl/lockstep/seq_check.f
 PAIR_WAIVERS := rtl/lint/verilator.vlt rtl/lockstep/lockstep.vlt
+ROM_SCRUB_TOP := overseer_rom_scrub
+ROM_SCRUB_LIST := rtl/rom_scrub/rom_scrub.f
+ROM_SCRUB_CHECK_LIST := rtl/rom_scrub/check.f
+DUALCH_TOP := overseer_dualch
+DUALCH_LIST := rtl/dualch/dualch.f
+DUALCH_CHECK_LIST := rtl/dualch/check.f
 SV_FILES := $(shell find rtl tests formal -name '*.sv' | sort)
 JOBS ?= $(shell nproc)
 
@@ -49,17 +55,26 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST)
 	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST) $(SAFE_SMALL)
 	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) $(SAFE_ONE)
+	verilator --lint-only -Wall --top-module $(SAFE_TOP) -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST) $(SAFE_ONE)
 	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(BRIDGE_TOP) -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
 	verilator --lint-only -Wall --top-module $(ICAP_TOP) -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(ICAP_TOP) -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST) -GCHANNELS=1
 	verilator --lint-only -Wall --top-module $(ICAP_TOP) -f $(ICAP_LIST) -GCHANNELS=8
+	verilator --lint-only -Wall --top-module $(ICAP_TOP) -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST) -GCHANNELS=8 -GEVENT_DEPTH=2
+	verilator --lint-only -Wall --top-module $(ICAP_TOP) -f $(ICAP_LIST) -GEVENT_DEPTH=64
 	verilator --lint-only -Wall --top-module $(LOCKSTEP_TOP) -f $(LOCKSTEP_LIST) -f $(LOCKSTEP_CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(LOCKSTEP_TOP) -f $(LOCKSTEP_LIST) -f $(LOCKSTEP_CHECK_LIST) $(LOCKSTEP_SMALL)
 	verilator --lint-only -Wall --top-module $(LOCKSTEP_TOP) -f $(LOCKSTEP_LIST)
 	verilator --lint-only -Wall --top-module $(PAIR_TOP) $(PAIR_WAIVERS) -f $(PAIR_LIST) -f $(PAIR_CHECK_LIST)
 	verilator --lint-only -Wall --top-module $(PAIR_TOP) $(PAIR_WAIVERS) -f $(PAIR_LIST) -f $(PAIR_CHECK_LIST) -GDELAY=3
 	verilator --lint-only -Wall --top-module $(PAIR_TOP) $(PAIR_WAIVERS) -f $(PAIR_LIST)
+	verilator --lint-only -Wall --top-module $(ROM_SCRUB_TOP) -f $(ROM_SCRUB_LIST) -f $(ROM_SCRUB_CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(ROM_SCRUB_TOP) -f $(ROM_SCRUB_LIST)
+	verilator --lint-only -Wall --top-module $(DUALCH_TOP) -f $(DUALCH_LIST) -f $(DUALCH_CHECK_LIST)
+	verilator --lint-only -Wall --top-module $(DUALCH_TOP) -f $(DUALCH_LIST)
+	verilator --lint-only -Wall --top-module $(DUALCH_TOP) -f $(DUALCH_LIST) -f $(DUALCH_CHECK_LIST) -GPAIRS=1
+	verilator --lint-only -Wall --top-module $(DUALCH_TOP) -f $(DUALCH_LIST) -f $(DUALCH_CHECK_LIST) -GPAIRS=4
 
 lint-slang:
 	slang --top $(TOP) -Werror -f $(RTL_LIST) -f $(CHECK_LIST)
@@ -70,17 +85,26 @@ lint-slang:
 	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST)
 	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST) $(SAFE_SMALL)
 	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) $(SAFE_ONE)
+	slang --top $(SAFE_TOP) -Werror -f $(SAFE_LIST) -f $(SAFE_CHECK_LIST) $(SAFE_ONE)
 	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) -f $(BRIDGE_CHECK_LIST)
 	slang --top $(BRIDGE_TOP) -Werror -f $(BRIDGE_LIST) $(BRIDGE_SMALL)
 	slang --top $(ICAP_TOP) -Werror -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST)
 	slang --top $(ICAP_TOP) -Werror -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST) -GCHANNELS=1
 	slang --top $(ICAP_TOP) -Werror -f $(ICAP_LIST) -GCHANNELS=8
+	slang --top $(ICAP_TOP) -Werror -f $(ICAP_LIST) -f $(ICAP_CHECK_LIST) -GCHANNELS=8 -GEVENT_DEPTH=2
+	slang --top $(ICAP_TOP) -Werror -f $(ICAP_LIST) -GEVENT_DEPTH=64
 	slang --top $(LOCKSTEP_TOP) -Werror -f $(LOCKSTEP_LIST) -f $(LOCKSTEP_CHECK_LIST)
 	slang --top $(LOCKSTEP_TOP) -Werror -f $(LOCKSTEP_LIST) -f $(LOCKSTEP_CHECK_LIST) $(LOCKSTEP_SMALL)
 	slang --top $(LOCKSTEP_TOP) -Werror -f $(LOCKSTEP_LIST)
 	slang --top $(PAIR_TOP) -Werror -f $(PAIR_LIST) -f $(PAIR_CHECK_LIST)
 	slang --top $(PAIR_TOP) -Werror -f $(PAIR_LIST) -f $(PAIR_CHECK_LIST) -GDELAY=3
 	slang --top $(PAIR_TOP) -Werror -f $(PAIR_LIST)
+	slang --top $(ROM_SCRUB_TOP) -Werror -f $(ROM_SCRUB_LIST) -f $(ROM_SCRUB_CHECK_LIST)
+	slang --top $(ROM_SCRUB_TOP) -Werror -f $(ROM_SCRUB_LIST)
+	slang --top $(DUALCH_TOP) -Werror -f $(DUALCH_LIST) -f $(DUALCH_CHECK_LIST)
+	slang --top $(DUALCH_TOP) -Werror -f $(DUALCH_LIST)
+	slang --top $(DUALCH_TOP) -Werror -f $(DUALCH_LIST) -f $(DUALCH_CHECK_LIST) -GPAIRS=1
+	slang --top $(DUALCH_TOP) -Werror -f $(DUALCH_LIST) -f $(DUALCH_CHECK_LIST) -GPAIRS=4
 
 lint-format:
 	@status=0; for file in $(SV_FILES); do \
@@ -108,29 +132,44 @@ elab:
 formal:
 	scripts/formal.sh
 
-# Layout with the stock OpenROAD flow (outside the per-landing CI).
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
-	  WORK_HOME=$(CURDIR)/build/pnr OVERSEER_FLOW_DIR=$(CURDIR)/flow \
-	  OVERSEER_RTL_FILES="$$(scripts/filelist.sh $(RTL_LIST) | sed 's|^|$(CURDIR)/|' | tr '\n' ' ')"
-PNR_REPORTS := build/pnr/reports/sky130hd/overseer_seq/base
+# Layout with the stock OpenROAD flow (outside the per-landing CI), one block a run:
+# flow/<BLOCK>/config.mk and constraint.sdc; make pnr-all runs every block in turn.
+BLOCK ?= seq
+PNR_BLOCKS := seq mmio_bridge lockstep seq_lockstep wdt safe_out icap rom_scrub dualch
+PNR_CONFIG = $(CURDIR)/flow/$(BLOCK)/config.mk
+PNR_NICKNAME = $(shell sed -n 's/^export DESIGN_NICKNAME = //p' flow/$(BLOCK)/config.mk 2>/dev/null)
+PNR_LIST = $(shell sed -n 's/^export OVERSEER_RTL_LIST = //p' flow/$(BLOCK)/config.mk 2>/dev/null)
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	  WORK_HOME=$(CURDIR)/build/pnr OVERSEER_REPO=$(CURDIR) OVERSEER_FLOW_DIR=$(CURDIR)/flow/$(BLOCK)
+PNR_REPORTS = build/pnr/reports/sky130hd/$(PNR_NICKNAME)/base
 
-pnr:
+.PHONY: pnr-check pnr-all
+pnr-check:
+	@test -f flow/$(BLOCK)/config.mk || { echo "pnr: no flow/$(BLOCK)/config.mk"; exit 1; }
+	@test -n "$(PNR_LIST)" && test -f "$(PNR_LIST)" || { echo "pnr: $(BLOCK): no file list $(PNR_LIST)"; exit 1; }
+
+pnr: pnr-check
 	mkdir -p build/pnr
 	$(PNR_FLOW)
-	$(MAKE) pnr-report
+	$(MAKE) pnr-report BLOCK=$(BLOCK)
+
+pnr-all:
+	@status=0; for block in $(PNR_BLOCKS); do \
+	  $(MAKE) pnr BLOCK=$$block || { echo "pnr-all: $$block failed"; status=1; }; \
+	done; exit $$status
 
 # Slack per corner and routed nets from the finished layout, then every target checked.
-pnr-report:
+pnr-report: pnr-check
 	rm -f $(PNR_REPORTS)/6_corners.rpt
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/scripts/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners
-	$(PYTHON) scripts/pnr_report.py build/pnr
+	$(PYTHON) scripts/pnr_report.py build/pnr flow/$(BLOCK)/config.mk
 
-# One top-level test of the flow's synthesized netlist in Icarus with the kit's cell
+# One top-level test of the block's synthesized netlist in Icarus with the kit's cell
 # models (outside CI); GLS_NETLIST=.../6_final.v runs the routed netlist instead.
-GLS_NETLIST ?= build/pnr/results/sky130hd/overseer_seq/base/1_2_yosys.v
+GLS_NETLIST ?= build/pnr/results/sky130hd/$(PNR_NICKNAME)/base/1_2_yosys.v
 
-gls:
-	$(PYTHON) tests/gls/gls.py $(GLS_NETLIST)
+gls: pnr-check
+	$(PYTHON) tests/gls/gls.py $(BLOCK) $(GLS_NETLIST)
 
 # Deliberate one-line RTL faults, each in a copy of the tree under build/mutants/.
 MUTANT_JOBS ?= 4

@@ -144,7 +144,7 @@ At 36.864 MHz (27.127 ns) the block gives the program memory, measured from
 the edge that starts Q1 (or the first clock of a host read):
 
 =================================  ===========================================
-signal                             budget (``flow/constraint.sdc``)
+signal                             budget (``flow/seq/constraint.sdc``)
 =================================  ===========================================
 ``rom_addr``, ``rom_re``,          valid at the pins 0.75 period after the edge
 ``rom_we``, ``rom_wdata``          (a quarter period is left outside)

@@ -1,9 +1,15 @@
-"""Read the OpenROAD flow's reports of make pnr and check the layout against its targets.
+"""Read the OpenROAD flow's reports of make pnr for one block and check the layout against
+its targets.
+
+Usage: pnr_report.py WORK_HOME flow/<block>/config.mk
 
 Prints the cell count and area, the worst setup and hold slack per corner, the routed signal
-nets, and the router's DRC and antenna violation counts. Exits non-zero on a missing report,
-a section it cannot parse, or a missed target: negative slack, an unrouted net, a DRC or an
-antenna violation. The per-corner slack and the nets come from 6_corners.rpt, written by
+nets, and the router's DRC and antenna violation counts; where the block's config.mk asks for
+them, the cells of each kept copy (OVERSEER_COPIES) and the delay of each pass-through group
+(OVERSEER_PASSTHROUGH) per corner. Exits non-zero on a missing report, a section it cannot
+parse, or a missed target: negative slack, an unrouted net, a DRC or an antenna violation, a
+copy missing or more than 5 % smaller than the other (buffering and repair differ per copy).
+The per-corner figures and the nets come from 6_corners.rpt, written by
 scripts/pnr_corners.tcl from the finished layout.
 """
 
@@ -12,8 +18,8 @@ import re
 import sys
 from pathlib import Path
 
-STAGE_DIR = Path("sky130hd", "overseer_seq", "base")
 CORNERS = ("slow", "fast")
+COPY_TOLERANCE = 0.05
 
 
 class Unreadable(Exception):
@@ -24,6 +30,15 @@ def text_of(path):
     if not path.is_file():
         raise Unreadable(f"missing report {path}")
     return path.read_text(errors="replace")
+
+
+def setting(config_text, name, required=True):
+    found = re.search(rf"^export {name}\s*=\s*(.*)$", config_text, re.M)
+    if not found:
+        if required:
+            raise Unreadable(f"config.mk: no {name}")
+        return None
+    return found.group(1).strip()
 
 
 def metric(path, key):
@@ -43,8 +58,9 @@ def last_number(path, pattern):
 def corner_slack(text, corner, check):
     """Worst slack of one corner and check in 6_corners.rpt: the smallest over the groups of
     its report_checks -format slack_only table."""
-    section = re.search(rf"^corner {corner} {check}\n(.*?)(?=^corner |^signal nets |\Z)", text,
-                        re.M | re.S)
+    section = re.search(
+        rf"^corner {corner} {check}\n(.*?)(?=^corner |^passthrough |^copy |^signal nets |\Z)",
+        text, re.M | re.S)
     if not section:
         raise Unreadable(f"6_corners.rpt: no {corner} {check} section")
     rows = re.findall(r"^(\S+)\s+(-?\d+\.\d+)\s*$", section.group(1), re.M)
@@ -53,11 +69,25 @@ def corner_slack(text, corner, check):
     return min(float(slack) for _, slack in rows)
 
 
-def main(work):
-    logs = Path(work, "logs", STAGE_DIR)
-    reports = Path(work, "reports", STAGE_DIR)
+def passthrough_groups(config_text):
+    """The group names of OVERSEER_PASSTHROUGH ("name {from} {to} ..."), in order."""
+    value = setting(config_text, "OVERSEER_PASSTHROUGH", required=False)
+    if value is None:
+        return []
+    words = re.findall(r"\{[^}]*\}|\S+", value)
+    if len(words) % 3:
+        raise Unreadable("config.mk: OVERSEER_PASSTHROUGH is not name/from/to triples")
+    return words[0::3]
+
+
+def main(work, config):
+    config_text = text_of(Path(config))
+    stage = Path("sky130hd", setting(config_text, "DESIGN_NICKNAME"), "base")
+    logs = Path(work, "logs", stage)
+    reports = Path(work, "reports", stage)
     misses = []
     try:
+        print(f"block      {setting(config_text, 'DESIGN_NAME')}")
         cells = metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
         area = metric(logs / "6_report.json", "finish__design__instance__area__stdcell")
         print(f"cells      {cells} standard-cell instances (taps, fill and diodes included)")
@@ -70,6 +100,23 @@ def main(work):
             print(f"{corner:10s} worst setup slack {setup:.3f} ns, worst hold slack {hold:.3f} ns")
             misses += [f"{corner} {check} slack {slack:.3f} ns"
                        for check, slack in (("setup", setup), ("hold", hold)) if slack < 0]
+        for group in passthrough_groups(config_text):
+            for corner in CORNERS:
+                found = re.search(rf"^passthrough {group} {corner} delay (-?\d+\.\d+) "
+                                  rf"slack (-?\d+\.\d+) from (\S+) to (\S+)$", corners, re.M)
+                if not found:
+                    raise Unreadable(f"6_corners.rpt: no pass-through {group} {corner} section")
+                delay, slack = float(found.group(1)), float(found.group(2))
+                print(f"{'through':10s} {group} {corner}: {delay:.3f} ns, {found.group(3)} to "
+                      f"{found.group(4)}, slack {slack:.3f} ns against its budget")
+        copies = (setting(config_text, "OVERSEER_COPIES", required=False) or "").split()
+        copy_cells = {}
+        for copy in copies:
+            found = re.search(rf"^copy {re.escape(copy)} cells (\d+)$", corners, re.M)
+            if not found:
+                raise Unreadable(f"6_corners.rpt: no cell count of {copy}")
+            copy_cells[copy] = int(found.group(1))
+            print(f"{'copy':10s} {copy} {copy_cells[copy]} cells in the layout")
         nets = re.search(r"^signal nets (\d+) routed (\d+)$", corners, re.M)
         if not nets:
             raise Unreadable("6_corners.rpt: no net count")
@@ -88,9 +135,16 @@ def main(work):
     misses += [f"{antenna} antenna violations"] * (antenna != 0)
     if signal == 0:
         misses.append("no signal net in the layout")
+    if copy_cells:
+        largest = max(copy_cells.values())
+        misses += [f"copy {copy} has {count} cells of {largest}"
+                   for copy, count in copy_cells.items()
+                   if count == 0 or count < largest * (1 - COPY_TOLERANCE)]
     print("targets    " + ("met" if not misses else "MISSED: " + "; ".join(misses)))
     return 1 if misses else 0
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1] if len(sys.argv) > 1 else "build/pnr"))
+    if len(sys.argv) != 3:
+        sys.exit("usage: pnr_report.py WORK_HOME flow/<block>/config.mk")
+    sys.exit(main(sys.argv[1], sys.argv[2]))

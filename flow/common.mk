@@ -1,9 +1,10 @@
-# OpenROAD flow settings for overseer_seq_top on sky130hd (make pnr).
-export DESIGN_NAME = overseer_seq_top
-export DESIGN_NICKNAME = overseer_seq
+# OpenROAD flow settings shared by every block of make pnr (sky130hd, both corners).
+# A block's flow/<block>/config.mk sets DESIGN_NAME, DESIGN_NICKNAME and
+# OVERSEER_RTL_LIST, then includes this file; make pnr passes OVERSEER_REPO
+# (the repository) and OVERSEER_FLOW_DIR (the block's flow folder).
 export PLATFORM = sky130hd
 
-export VERILOG_FILES = $(OVERSEER_RTL_FILES)
+export VERILOG_FILES := $(shell cd $(OVERSEER_REPO) && scripts/filelist.sh $(OVERSEER_RTL_LIST) | sed 's|^|$(OVERSEER_REPO)/|')
 export SDC_FILE = $(OVERSEER_FLOW_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 # Without -noabc adders on sky130hd become slow ripple chains.
@@ -14,8 +15,7 @@ export CORNERS = slow fast
 export SLOW_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib
 export FAST_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ff_n40C_1v95.lib
 
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.55
+export PLACE_DENSITY ?= 0.55
 export HOLD_SLACK_MARGIN = 0.15
 export TNS_END_PERCENT = 100
 # Each post-route antenna iteration re-runs detailed route; diodes are

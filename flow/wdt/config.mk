@@ -1,0 +1,7 @@
+# OpenROAD flow settings for overseer_wdt on sky130hd (make pnr BLOCK=wdt).
+export DESIGN_NAME = overseer_wdt
+export DESIGN_NICKNAME = wdt
+export OVERSEER_RTL_LIST = rtl/wdt/wdt.f
+include $(OVERSEER_REPO)/flow/common.mk
+
+export CORE_UTILIZATION = 30
