@@ -12,7 +12,9 @@ Approach
 * Expected values come from models written from this specification, never
   from the RTL: a Python ISA model for the core, a frame model for the
   protocol, ``binascii.crc_hqx`` for the CRC, cocotbext-uart 0.1.4 for the
-  line.
+  line; for each companion block a clock-level model written from its chapter
+  (``tests/model/<block>_model.py``), and ``binascii.crc32`` for the
+  scrubber's CRC-32.
 * Tests are self-checking, directed and random on fixed seeds, with bad input
   and reset in operation. A test that asserts nothing or cannot fail is a
   defect; a check that cannot run fails.
@@ -52,12 +54,35 @@ puts ``mmio_bridge`` on the MMIO registers and the field port of
 ``u_harness.u_seq.prog_mem``) and hands the bridge's target ports out.
 ``tb_system`` instantiates it with ``overseer_wdt`` on target 0 and, with
 ``SAFE_OUT`` = 1, ``overseer_safe_out`` on target 1; ``tb_icap_system`` with
-``overseer_icap`` on target 0. Each top names a block's target port
+``overseer_icap`` on target 0; ``tb_dualch_system`` with ``overseer_dualch``
+on target 0, each ``pair_irq`` on the sequencer's ``irq`` pin of its number,
+and ``overseer_safe_out`` on target 1, each ``pair_fault`` on the driver's
+``fault_in`` of its number. Each top names a block's target port
 ``<block>_reg_addr``, ``_wdata``, ``_write``, ``_read`` and ``_rdata``, which
 the shared Python helper of these benches watches. The system programs take
 the bridge's read and write routines, and the watchdog's, from two files in
 ``tests/cases`` through the assembler's ``INCLUDE "file"`` (one level, no
 include inside an included file).
+
+``tb_scrub_system`` does not use ``tb_seq_bridge``: it holds the 2048 x 14
+program memory itself (asynchronous, or synchronous taking its address at the
+edge that ends a read-enable clock or at every edge, chosen at run time), so
+that ``overseer_rom_scrub`` sits between the sequencer's program-memory pins
+and the memory; ``mmio_bridge`` reaches the scrubber on target 0 and
+``overseer_safe_out`` on target 1, whose ``fault_in[0]`` is ``crc_error``. It
+binds ``scrub_fetch_monitor``, which asserts that the memory has the
+sequencer's address and read enable in every fetch clock (``rom_re`` = 1 and
+the clock after it), and that ``mem_we``, ``mem_wdata`` and ``rom_data`` are
+wires in every clock.
+
+The companion unit benches run on the block's flat top, except three:
+``tb_mmio_bridge`` (the bridge on the sequencer's ``mmio_regs``, the target
+read data driven by the bench), ``tb_rom_scrub`` (the scrubber between a
+bench-driven sequencer side and a behavioural program memory, asynchronous or
+synchronous; it can also play a running core itself for long runs) and
+``tb_overseer_seq_lockstep`` (the lockstep pair with a program memory on the
+master's bus and a glitch input on the receive line, as in
+``tb_overseer_seq``).
 
 Observation points of seq_core
 ==============================
@@ -162,6 +187,10 @@ bench                           level and parameters          checks
                                 (``BaudDivMin``)              the responses, 16 words then another frame
                                                               elsewhere; every word read back; payload_hold
                                                               shorter than the next payload's earliest arrival
+``review_probes``               RAM_BANKS 2, BAUD_DIV 5       the strap falling during the RAM initialization:
+                                                              taken once, the core stays halted with halt cause
+                                                              BOOT; a faulting INCF on a bad-parity byte keeps the
+                                                              byte, its bad parity and the parity arm
 ==============================  ============================  ====================================================
 
 ``tests/run.py --list`` prints the set. The functional top-level benches
@@ -174,6 +203,160 @@ target and the halt latency at 20, the four-phase halt latency at 21. A bench
 can run part of a test module (``tests``) and leave the rest to another
 (``skip_tests``); the runner refuses a skipped test that no bench runs.
 Benches with the same top, sources and parameters share one build.
+
+The companion blocks' benches below run each on its own fixed seed, with the
+block's checkers bound (in the system benches every block's and the
+sequencer's; ``lockstep_pair_faults`` leaves out the copies' own). Each
+block's chapter lists what its tests cover and, in its known issues, what
+they do not; the system benches reach the blocks through ``mmio_bridge``
+(`Harness`_).
+
+==============================  ============================  ====================================================
+bench                           level and parameters          checks
+==============================  ============================  ====================================================
+``mmio_bridge_t4``, t3          ``tb_mmio_bridge``, TARGETS   every command to every target and address bit, reads
+                                4 and RETRY_LIMIT 3; TARGETS  of 0x00 and 0xFF; BAD_CMD by value and by target;
+                                3 and RETRY_LIMIT 1           RDATA and status writes lost once and
+                                                              RETRY_LIMIT + 1 times; OVERRUN in each state of a
+                                                              READ; reset in each state; random CPU and host
+                                                              sequences; every clock against the bridge model, the
+                                                              target port against the register-port rules
+``wdt_directed``                ``overseer_wdt``              register port and the COUNT snapshot; enable by
+                                                              register and by strap; every trip cause and each
+                                                              kind of bad key; window edges at -1, 0 and +1 tick
+                                                              and at one ``wdt_clk`` edge; the warning point; a
+                                                              new configuration at the next service; lock; freeze;
+                                                              reset of either domain in operation; EARLY and
+                                                              BAD_KEY at one edge
+``wdt_sweep``                   ``overseer_wdt``              clock ratios ``clk`` : ``wdt_clk`` from 1:7 to 7:1
+                                                              with a random phase; random configurations with
+                                                              random service times, key errors and core halts
+``wdt_clock_monitor``           ``overseer_wdt``              clock monitor: a ``wdt_clk`` that stops, slows down
+                                                              or speeds up within a window, at several ratios; the
+                                                              longest latency after a stop; counts at MIN - 1,
+                                                              MIN, MAX and MAX + 1; MIN > MAX, MW = 0 and 1; ON by
+                                                              MON_CTRL and by the strap, off only by ``rst_n``;
+                                                              the lock; MON_COUNT and its atomic read; CLOCK with
+                                                              a watchdog-domain cause in both orders
+``safe_out_o8``, o3             ``overseer_safe_out``: 8      register port; readback stuck on and off; a short
+                                outputs, safe value 0, 2      between two outputs; settle thresholds and
+                                fault inputs (defaults); 3    test-pulse timing at PRESCALE 0 and above; the
+                                outputs, safe value 101b, 1   prescaler's extremes; test-pulse faults; every cause
+                                fault input                   alone and together; the fault inputs; the software
+                                                              request; ``safe_req_n`` pulses shorter than a clock
+                                                              at 16 offsets; the asynchronous path with the clock
+                                                              stopped; the unlock rules; reset in operation; every
+                                                              clock against the model
+``safe_out_o8_a5``              8 outputs, safe value 0xA5,   the directed tests of ``safe_out_o8``
+                                8 fault inputs
+``safe_out_random_o8``, o3      as ``safe_out_o8``, o3        random command sequences: COMMAND, reads,
+                                                              configuration and unlock attempts, cause and
+                                                              fault-input pulses, sub-clock safe requests,
+                                                              software requests, loads that turn slow, stuck or
+                                                              shorted, resets; each run must reach unlocks, pulses
+                                                              and every cause
+``icap_c4``, c1, c8             ``overseer_icap``, CHANNELS   register port; latency; the debounce threshold at
+                                4, 1, 8                       D - 1, D and D + 1 tick clocks; bouncing inputs;
+                                                              every edge select; overrun; atomic reads across a
+                                                              carry; the wrap of TIME[15:0]; reset in operation;
+                                                              all channels at once; random sequences
+``icap_fifo_c4``, c1, c8        ``overseer_icap``, CHANNELS   event FIFO and 32-bit timebase: the new registers;
+                                4, 1, 8                       simultaneous events beyond the depth; a full FIFO
+                                                              and EVENT_LOST up to its saturation; FIFO_CLEAR and
+                                                              LOST_CLEAR with events in the same clock;
+                                                              pop-and-latch; pops racing pushes; TIME_LOAD and the
+                                                              wrap at 2^32; ``event_irq`` and EVENT_MASK; reset
+                                                              with the FIFO in use; the sustained event rate,
+                                                              measured
+``icap_c8_d2``                  CHANNELS 8, EVENT_DEPTH 2     the tests of ``icap_c8`` at the smallest FIFO depth
+``icap_fifo_c8_d2``             CHANNELS 8, EVENT_DEPTH 2     the FIFO tests at the smallest depth, which one
+                                                              clock's events overfill
+``lockstep_cmp_default``        ``lockstep_cmp``, groups 8,   register map; COMPARING around each side's release
+                                8, 8, 8 bits, DELAY 2         (DELAY - 1, DELAY, DELAY + 1) and resets; latency
+                                                              and syndrome of a difference on either side in every
+                                                              group; the self-test's pass, abandon and fail paths
+                                                              (mismatch signals forced); reset in operation;
+                                                              random sequences; every clock against the model
+``lockstep_cmp_pair_groups``    the pair's five groups (27,   the same tests
+                                1, 80, 21, 6 bits), DELAY 2
+``lockstep_cmp_one_bit``        one group of 1 bit, DELAY 3   the same tests
+``lockstep_cmp_random_a``, b    widths drawn once on fixed    the same tests
+                                seeds: 5 groups, DELAY 1; 8
+                                groups (one of 255 bits),
+                                DELAY 15
+``lockstep_pair``               ``tb_overseer_seq_lockstep``  a command flow against the frame model (every
+                                at RAM_BANKS 2, BAUD_DIV 4,   command, a field-port write, a bad-CRC NAK,
+                                DELAY 2; every checker        RESET_CORE) and a random program against the ISA
+                                                              model, with no mismatch; the self-test's pass and
+                                                              fail paths; reset in operation with the pair's
+                                                              enable timing
+``lockstep_pair_faults``        DELAY 3, without the copies'  a flop inverted in each group of the shadow and of
+                                checkers                      the master: ``lockstep_error`` after 1 and DELAY + 1
+                                                              clocks with that group's syndrome; outputs held by a
+                                                              force (UART line, MMIO registers); and the tests of
+                                                              ``lockstep_pair``
+``lockstep_pair_commands``      DELAY 2, BAUD_DIV 4           the whole ``top_commands`` module on the pair; a
+                                                              rise of ``lockstep_error`` fails the test
+``lockstep_pair_irq``           DELAY 2                       IRQ edges into running programs (a counting ISR with
+                                                              re-entry; random programs with the interrupt
+                                                              prolog): every slot against the ISA model, the whole
+                                                              state read back, no mismatch
+``rom_scrub_async``, sync       ``tb_rom_scrub``, MEM_SYNC 0  register port; check values and slot timing; passes
+                                and 1                         over ranges and the whole memory against
+                                                              ``binascii.crc32``; throughput, measured; words cut
+                                                              by RESET_CORE, HALT and a fault and read again; STEP
+                                                              and RUN after a halt; a pause while halted;
+                                                              RANGE_ERR; continuous passes with gaps; SINGLE and
+                                                              DONE; LEARN, match and mismatch; LOCK; a program
+                                                              load aborting a pass; the self-test; atomic reads;
+                                                              reset in operation; PASS_COUNT wrap; every clock
+                                                              against the model and the pass-through rules
+``rom_scrub_random_*``          MEM_SYNC 0 (async) and 1      random sequencer and register traffic with soft
+                                (sync)                        errors, LEARN, SELFTEST, LOCK and block resets;
+                                                              sequencer pins flipped in 5 % of the clocks; every
+                                                              clock against the model, every pass against
+                                                              ``binascii.crc32``
+``dualch_p2``, p1, p4           ``overseer_dualch``, PAIRS 2  register port; every mode and start; bounce and the
+                                (default), 1, 4               debounce threshold; a discrepancy just inside and
+                                                              just outside its time; a fault and every wrong way
+                                                              to clear it; the button limits and rules; release
+                                                              dropped at the next clock; interrupts; LOCK;
+                                                              configuration writes returning a pair to
+                                                              WAIT_DEMAND; 16-bit values; the prescaler reload;
+                                                              zero times; reset in operation; random sequences;
+                                                              every clock against the model
+``system_wdt``                  ``tb_system``, SAFE_OUT 0     a serviced loop; a stalled program (LATE) and an
+                                                              early service (EARLY); the clock monitor switched on
+                                                              by the program, CLOCK on a stopped ``wdt_clk`` read
+                                                              back; the assembler's INCLUDE; every watchdog access
+                                                              and output edge against its model
+``system_safe_out``             ``tb_system``, SAFE_OUT 1     commanded outputs with test pulses; a watchdog trip,
+                                                              a software request and a fault input each forcing
+                                                              the safe state, CAUSE read back by the program;
+                                                              every clock of the driver against its model
+``icap_system``                 ``tb_icap_system``, CHANNELS  the block's ``irq`` outputs on the IRQ pins: the
+                                4, EVENT_DEPTH 16             interrupt routine stores every capture through the
+                                                              bridge; the records are the model's captures, each
+                                                              once, the overrun flagged
+``icap_system_fifo``            the same build,               the routine drains the event FIFO: bursts overfill
+                                ``event_irq`` on IRQ pin 3    it (EVENT_LOST), later events all stored; the
+                                                              records are every entry the model pushed, in order,
+                                                              once
+``scrub_system_*``              ``tb_scrub_system``,          passes against ``binascii.crc32`` and their period;
+                                RAM_BANKS 2, BAUD_DIV 5;      the full pass time with LEARN; a corrupted word
+                                async, sync,                  found by the next pass, ``crc_error`` forcing the
+                                sync_every_clock memory       driver safe; program loads; stolen reads cut by the
+                                                              host's run control; reset of the scrubber alone and
+                                                              of the system; every slot against the ISA model;
+                                                              ``_sync_every_clock``: the passes and the corrupted
+                                                              word only
+``dualch_system``               ``tb_dualch_system``, PAIRS   a program arms two pairs (equivalent and antivalent)
+                                2                             with LOCK, copies RELEASE to the driver's COMMAND
+                                                              and stores PENDING and the states on each
+                                                              ``pair_irq``; a discrepancy's ``pair_fault`` forces
+                                                              the driver safe at the third edge; the monitor and
+                                                              the driver against their models every clock
+==============================  ============================  ====================================================
 
 Core tests against the ISA model
 --------------------------------
@@ -441,8 +624,8 @@ under a time limit (``FORMAL_TIMEOUT``, 600 s), and prints one line per task:
 status, file and task, mode, time. It fails on a file with no ``prove`` task,
 on a task in any other mode than ``prove`` or ``cover``, and on any status
 but PASS: FAIL, UNKNOWN (induction not closed), ERROR or TIMEOUT. A bounded
-check alone is never counted. The companion blocks' proofs (their chapters)
-run in the same target.
+check alone is never counted. The companion blocks' proofs
+(`Companion-block proofs`_, and their chapters) run in the same target.
 
 The sequencer's properties are proved on small harnesses, one per unit or
 small group, in ``formal/<harness>/``: the harness instantiates the units
@@ -627,6 +810,138 @@ What the proofs cover and what they do not:
   and a glitch run of 4): each made its proof fail (FAIL, or UNKNOWN where
   the first failing clock lies beyond the induction length).
 
+Companion-block proofs
+----------------------
+
+Each companion block's proofs are in ``formal/<block>/``, on the block's own
+design files with the properties as immediate assertions in ``*_props.sv``
+modules bound into its units. Unless the row says otherwise, the harness
+asserts reset in the first clock and leaves every input free afterwards.
+Where a block's chapter has a section on its checkers and proofs, it names
+the bound-checker assertions that restate them as concurrent SVA.
+
+.. list-table:: Companion-block proofs (``formal/``)
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - file (tasks): design
+     - engine
+     - proves
+   * - ``lib/cdc_handshake.sby``: ``cdc_handshake`` between two free,
+       unrelated clocks
+     - PDR, multiclock
+     - every load is delivered exactly once, and the source cannot load while
+       the destination may still sample the word
+   * - ``mmio_bridge/bridge_seq.sby``: ``bridge_seq``
+     - PDR
+     - every command ends with its status write within
+       1 + 4 x (``RETRY_LIMIT`` + 1) clocks; target strobes only in ISSUE for
+       a good command, never a write and a read together; field strobes only
+       in the two STROBE states; retries only after a lost pulse; the status
+       byte matches the command and its outcome
+   * - ``mmio_bridge/bridge_state.sby`` (``default``, ``t3r1``, ``t1r15``):
+       ``bridge_seq`` at ``TARGETS`` / ``RETRY_LIMIT`` 4/3, 3/1 and 1/15
+     - PDR
+     - after the first (reset) clock ``state_q`` holds one of the six named
+       states in every clock: the reason of the coverage exclusion of the
+       state case's default arm
+   * - ``wdt/wdt_core.sby``: ``wdt_core``
+     - k-induction, depth 12
+     - no trip without a cause, a trip at every event, the cause is the set
+       of events of the trip edge and does not change while tripped (the
+       events restated by ``wdt_cause_ref``)
+   * - ``wdt/wdt_clock_mon.sby`` (``prove``, ``cover``): ``wdt_regs`` with
+       ``wdt_clock_mon``, the synchronized ``wdt_clk`` toggle free (any
+       ``wdt_clk``); assumed: a snapshot shows a trip exactly with a cause
+       (the ``wdt_core`` proof), the crossings reset with the register
+       domain
+     - k-induction, depth 4; cover, depth 12
+     - a window is flagged exactly when its count, restated by
+       ``wdt_clock_mon_ref``, lies outside MIN..MAX, and nothing while the
+       monitor is off; a flagged window sets CAUSE.CLOCK and ``trip`` at the
+       edge that ends it, and nothing else sets CLOCK; ``trip`` = (CAUSE /= 0);
+       cause bits, ``trip`` and ON never fall before ``rst_n``; MW, MIN and MAX
+       hold while locked. The cover task reaches a trip on a low and on a high
+       count and a window inside the band
+   * - ``icap/overseer_icap.sby``: ``overseer_icap`` at ``CHANNELS`` = 4,
+       ``EVENT_DEPTH`` = 16
+     - k-induction, depth 8
+     - no ``irq`` without PENDING and MASK, PENDING only with a capture
+       load; a capture only from an event, with that clock's TIME and level;
+       OVERRUN only from an event on an unread capture, which it leaves
+       unchanged; the debounce rule and the edge select. Event FIFO:
+       EVENT_COUNT equals the pushes minus the pops since reset or the last clear (a count
+       kept by the harness), is at most ``EVENT_DEPTH`` and is the pointer
+       distance; a pop only from a non-empty FIFO; every event of a clock that
+       fits is pushed, to consecutive places in channel order with its
+       channel, level and TIME, the highest channels dropped; no write to a
+       place whose entry stays; no two writes to one word; EVENT_LOST counts
+       the dropped events and saturates; ``event_irq`` = FIFO not empty and
+       EVENT_MASK[0]; an EVENT_0 read latches the popped entry's timestamp,
+       which holds otherwise
+   * - ``safe_out/overseer_safe_out.sby`` (``prove``, ``cover``):
+       ``overseer_safe_out`` with its synchronizers and ``async_pulse_catch``,
+       ``SAFE_VALUE`` = 0xA5, ``FAULT_INPUTS`` = 2
+     - k-induction, depth 6; cover, depth 40
+     - every output at its safe value in the safe state and while
+       ``safe_req_n`` or the reset forces it; no exit while a cause is active
+       and none but by the unlock, which comes only from the second key byte
+       written while ARMED, in the safe state, settled, with ACTIVE = 0; ARMED
+       only in the safe state; ACTIVE equals the causes restated by
+       ``safe_out_cause_ref``; CAUSE bit 7 = (FAULT_CAUSE /= 0). The capture
+       flop: 1 in every step with ``safe_req_n`` = 0, falls only after a clock
+       with its clear (the safe state holds SAFE_REQ and the synchronizer shows
+       it) or the reset, and ``caught`` is it two edges later, so no request is
+       dropped before it is in CAUSE. The cover task reaches the unlock, a
+       pulse, each fault and each request
+   * - ``lockstep/lockstep_cmp.sby``: ``lockstep_cmp``, groups of 3, 1 and 4
+       bits, ``DELAY`` = 5; the shadow side equal to the master side of
+       ``DELAY`` clocks earlier while the master was out of reset
+     - k-induction, depth 16
+     - neither ``lockstep_error`` nor ``selftest_error`` rises; COMPARING
+       follows the enable rule; in each injection clock exactly one bit is
+       injected, inside the expected group, none in any other clock; the
+       self-test counters stay in range
+   * - ``lockstep/lockstep_cmp_seq.sby``: the same harness with the pair's
+       five groups (27, 1, 80, 21 and 6 bits), ``DELAY`` = 2
+     - k-induction, depth 10
+     - the same
+   * - ``rom_scrub/rom_scrub_select.sby``: ``overseer_rom_scrub``
+     - k-induction, depth 4
+     - SELECT is never 1 in a clock with ``rom_re``, ``rom_we``, reset or
+       ``core_running`` = 0, nor in the clock after ``rom_re``; ``mem_addr``
+       and ``mem_re`` then carry the sequencer's values; ``mem_we``,
+       ``mem_wdata`` and ``rom_data`` are wires in every clock
+   * - ``rom_scrub/rom_scrub_cut.sby``: ``overseer_rom_scrub``
+     - k-induction, depth 8
+     - a word enters the CRC only in the clock after a clean two-clock read,
+       with the memory data of its second clock, never at an abort; the CRC
+       input differs from it only by the armed self-test bit
+   * - ``rom_scrub/rom_scrub_lock.sby``: ``overseer_rom_scrub``
+     - k-induction, depth 4
+     - LOCK never falls; once locked, REF, START, END, GAP and CONT do not
+       change and no LEARN is armed; a locked ERROR is never cleared;
+       ``crc_error`` = (ERROR /= 0)
+   * - ``rom_scrub/rom_scrub_pass_state.sby``: ``overseer_rom_scrub`` from
+       any initial state, every input (reset included) free
+     - PDR
+     - ``rom_scrub_pass``'s ``state_q`` holds a named pass state after the
+       first clock edge: the reason of the coverage exclusion of the pass
+       state case's default arm
+   * - ``dualch/dualch_pair.sby``: ``overseer_dualch`` at ``PAIRS`` = 2
+     - k-induction, depth 4
+     - per pair: ``pair_release`` only in RELEASED and only after a clock
+       enabled, OK and free of a fault condition; FAULT entered only by a
+       fault condition and left only by a successful clear, to READY with
+       CAUSE 0; CAUSE /= 0 exactly in FAULT; DEMAND_SEEN only in FAULT; both
+       timers 0 in FAULT
+   * - ``dualch/dualch_lock.sby``: ``overseer_dualch`` at ``PAIRS`` = 2
+     - k-induction, depth 4
+     - LOCK never falls; while locked no configuration write strobe, and
+       PRESCALE and every pair's configuration unchanged; PENDING set by every
+       state change and short press, and cleared only by an acknowledge;
+       ``pair_irq`` = PENDING and MASK, low in the clock after an acknowledge
+
 Coverage
 ========
 
@@ -665,7 +980,18 @@ and writes ``build/sim/<bench>/coverage.dat``; its cover-point lines are in
   removes the points that begin on that line. A stale exclusion (text or
   point gone) fails the target.
 * Target: 90 % of lines and 90 % of branches, for the whole design and for
-  each file (unit) that has points; a figure below it fails.
+  each file (unit) that has points; a figure below it fails. A companion
+  block's files have the same per-file target. Interfaces, packages and flat
+  tops that hold only declarations, continuous assignments and instances have
+  no Verilator line or branch point, so the report gives them no figure.
+* An arm that only the random initial state reaches is excluded with a
+  ``make formal`` proof as its reason: the state-case defaults of
+  ``bridge_seq`` (reached only in a clock before the block's first reset
+  clock) and of ``rom_scrub_pass`` (only before the first clock edge), each
+  with the proof that the state register holds a named state
+  (``formal/mmio_bridge/bridge_state.sby``,
+  ``formal/rom_scrub/rom_scrub_pass_state.sby``; the reasons in
+  ``tests/coverage_exclusions.txt``).
 * Cover points: ``tests/lib/cover.py`` gives each point of the table its
   bins. A bin is marked where the harness observes the event after its check
   against the model (FRM-1: each NAK received; CMD-1: each command ACKed,
@@ -718,19 +1044,31 @@ target          checks
                 tree, run against its bench (``MUTANT_JOBS`` at a time, default 4); writes
                 ``doc/mutants.rst``; fails on a survivor that is neither proved equivalent nor
                 waived, on more than two waivers, and on a run that could not be judged
-``pnr``         the stock OpenROAD flow on sky130hd with ``flow/config.mk`` and
-                ``flow/constraint.sdc``, then ``pnr-report``; outside CI
-``pnr-report``  ``scripts/pnr_corners.tcl`` in the flow (worst setup and hold slack of each corner
-                with the extracted parasitics, routed signal nets) and ``scripts/pnr_report.py``
-                (cells, area, slack, nets, router DRC and antenna counts); fails on a missing
-                report, a section it cannot parse, negative slack, an unrouted net, a DRC or an
-                antenna violation
-``gls``         ``tests/gls/gls.py``: the flow's synthesized netlist (``GLS_NETLIST``, default
-                ``build/pnr/results/sky130hd/overseer_seq/base/1_2_yosys.v``) in Icarus with the
-                kit's cell models, running ``tests/gls/test_gls.py`` beside a flop probe
-                generated from the netlist; fails when the netlist or the cell models are
-                missing, when the probe finds no flops, and on any flop still unknown after
-                reset; outside CI
+``pnr``         the stock OpenROAD flow on sky130hd for one block, ``BLOCK`` (default ``seq``;
+                ``mmio_bridge``, ``lockstep``, ``seq_lockstep``, ``wdt``, ``safe_out``, ``icap``,
+                ``rom_scrub``, ``dualch``), with ``flow/<BLOCK>/config.mk`` (which includes the
+                shared ``flow/common.mk``) and ``flow/<BLOCK>/constraint.sdc``, work in
+                ``build/pnr`` (needs ``$FLOW_HOME``), then ``pnr-report`` for that block; fails at
+                once when the block has no ``config.mk`` or the file list it names
+                (``OVERSEER_RTL_LIST``) is missing; outside CI
+``pnr-all``     ``pnr`` for every block above in turn; fails when one of them fails, after running
+                the others
+``pnr-report``  for ``BLOCK``: ``scripts/pnr_corners.tcl`` in the flow (worst setup and hold slack
+                of each corner with the extracted parasitics, routed signal nets) and
+                ``scripts/pnr_report.py build/pnr flow/<BLOCK>/config.mk`` (cells, area, slack,
+                nets, router DRC and antenna counts); fails on a missing report, a section it
+                cannot parse, negative slack, an unrouted net, a DRC or an antenna violation.
+                The lockstep pair's settings name its two copies, whose cells it counts; the
+                safe-state driver's and the scrubber's name their pass-through paths, whose
+                delay per corner it prints
+``gls``         ``tests/gls/gls.py BLOCK NETLIST``: the block's synthesized netlist
+                (``GLS_NETLIST``, default
+                ``build/pnr/results/sky130hd/<DESIGN_NICKNAME>/base/1_2_yosys.v`` of the block's
+                ``config.mk``; the routed ``6_final.v`` when set to it) in Icarus with the kit's
+                cell models, running the block's gate-level test (``tests/gls/blocks.py``)
+                beside a flop probe generated from the netlist; fails when the netlist or the
+                cell models are missing, when the probe finds no flops, and on any flop still
+                unknown after reset; outside CI
 ==============  ===================================================================================
 
 
@@ -784,20 +1122,32 @@ modified.
 .. include:: mutants.rst
 
 The companion blocks have a draw of their own (``scripts/mutants.py
---companions``, run by ``make mutants`` after the sequencer's): 5 control and
-5 datapath lines from the design files of the watchdog, the bridge, the
-input capture, the safe-state driver and the lockstep comparator and pair
-(their packages, interfaces and the library wrappers they share with the
-sequencer left out), the same seed, operators and rules, each fault run on
-its block's unit bench, with no waiver.
+--companions``, run by ``make mutants`` after the sequencer's): 15 control and
+15 datapath lines from the design files of the watchdog, the bridge, the
+input capture, the safe-state driver, the lockstep comparator and pair, the
+program-memory scrubber and the dual-channel input monitor, with the library
+wrappers only they use (``cdc_handshake`` counted with the watchdog,
+``ram_1rnw_flop`` with the input capture, ``async_pulse_catch`` with the
+safe-state driver); their packages, interfaces and the wrappers they share
+with the sequencer are left out. The draw is stratified so that every block
+has at least four faults: ``shuf``, with the same seed, first draws two
+control and two datapath lines within each block, then the rest of each class
+across all blocks from the lines not yet drawn. Same operators and rules as
+above. Each fault runs its block's unit benches in turn up to the first
+failure (the watchdog's directed and clock-monitor benches, both
+input-capture benches at four channels, the scrubber with an asynchronous and
+with a synchronous memory), after they passed on an unmodified copy. No
+companion fault is waived or listed as equivalent; the script's ``eqy`` path
+reads the sequencer's top only, so it refuses a companion equivalence entry.
 
 .. include:: mutants_companion.rst
 
 Gate-level simulation
 =====================
 
-``make gls`` runs ``test_gate_level_session`` on the flow's synthesized
-netlist in Icarus, with the kit's ``primitives.v`` and cell models
+With ``BLOCK=seq`` (the default), ``make gls`` runs
+``test_gate_level_session`` on the flow's synthesized netlist in Icarus, with
+the kit's ``primitives.v`` and cell models
 (``-DFUNCTIONAL -DUNIT_DELAY=#1``), inside the same harness
 ``tb_overseer_seq`` at its defaults (the netlist is built at ``RAM_BANKS`` 2
 and ``BAUD_DIV`` 20; the runner adds these two parameters to the copy it
@@ -846,12 +1196,12 @@ gate-level test from X                  passes on the synthesized netlist       
 ======================================  ===============================================  ====================
 
 The layout took three flow settings beyond the stock ones, each with its
-reason in ``flow/config.mk``: two post-route antenna passes (earlier runs
-spent their time in repeated antenna re-routes), one site of cell padding at
+reason in ``flow/common.mk`` (which every block's ``config.mk`` includes):
+two post-route antenna passes (earlier runs spent their time in repeated antenna re-routes), one site of cell padding at
 30 % core utilization (a run without it kept 14 met1 shorts at dense ALU and
 register-file spots through eight detailed-route iterations), and a 10 um
 core margin (a run with the default 1 um kept 33 met3 spacing violations
-between the pins at the die edge and the power rails). ``flow/constraint.sdc``
+between the pins at the die edge and the power rails). ``flow/seq/constraint.sdc``
 states each timing exception with its reason: the asynchronous inputs as false
 paths and the program-memory read as a two-cycle path (`External timing
 budget`_).
@@ -868,6 +1218,11 @@ today that file lists none.
 
    * - issue
      - reason
+   * - the companion blocks' own known issues are not repeated here: each
+       block's are at the end of its chapter, and those shared by every block
+       at the end of `Companion blocks`_
+     - each block is a separate IP with its own chapter; its list names the
+       block's limits and the gaps of its benches and proofs
    * - the 2-core time of ``.ci/run`` (about one hour) is estimated from
        the CPU seconds, not measured
      - this machine has 8 cores; on it ``.ci/run`` took 22 min 51 s, of which
@@ -897,15 +1252,13 @@ today that file lists none.
        the SP range check on a REG_WRITE), ``frame_rx`` lines 245 and 279
        (a payload byte dropped under the hold, answered busy; the checker's
        ``c_held_busy`` cover is unhit too), ``frame_tx`` line 100 (TX_SOF
-       without a byte to load), ``bridge_seq`` line 105 (a case arm),
-       ``safe_out_ctrl`` line 122 (an else arm)
+       without a byte to load)
      - ``cmd_exec`` answers a REG_WRITE of SP above 8 with NakBadArgument, so
        the host cannot reach the pc_stack arm; at every legal ``BAUD_DIV`` the
        hold ends before the next payload byte can arrive (``release_payload``
        measures it), so the frame_rx path needs a forced hold or a unit bench;
        the frame_tx arm looks unreachable by reading (no byte is pending when
-       TX_SOF is entered) but is not proved; the two companion-block arms are
-       not analysed here
+       TX_SOF is entered) but is not proved
    * - of the three ``cmd_exec`` branches once listed as unreachable, the
        unknown command in the execute state and the state-case default are
        excluded with the proof as reason; a STEP the core refuses has no
@@ -920,20 +1273,22 @@ today that file lists none.
        where the harness checks the event
      - the directed tests' own assertions carry the rest; a test that stops
        checking its case would still mark its bin
-   * - ``icap_pkg``'s ``edge_selected`` case arms are excluded as not
-       measurable
-     - Verilator 5.052 never counts a case arm that is a ``return``
-       statement (a probe with the same case written with assignments counts
-       every arm); written with an assignment, the arms would be measured
    * - ``make coverage`` checks that each bench's data is newer than its RTL
        and harness sources, not than its Python tests or the simulation
        control files
      - a change to a test alone needs a new ``make test`` before
        ``make coverage`` means anything
-   * - the companion blocks' mutation draw has 10 faults across five blocks,
-       about two a block
-     - it is separate from the sequencer's draw of 30 so that that draw and its
-       table stay as they are; a larger draw per block is a later extension
+   * - the companion blocks' draw is a draw of its own, apart from the
+       sequencer's draw of 30 (its size and spread over the blocks: `Mutation
+       faults`_)
+     - so that the sequencer's draw and its table stay as they are
+   * - the companion draw's strata are blocks with the library wrappers they
+       use: the input capture's four faults fell three in ``ram_1rnw_flop`` and
+       one in ``icap_regs``; no fault fell in ``overseer_seq_lockstep.sv``
+       (all five lockstep faults are in ``lockstep_cmp`` units)
+     - the draw guarantees four faults per block, not per unit; a companion
+       fault cannot yet be proved equivalent (the ``eqy`` path reads the
+       sequencer's top only), so a survivor there needs a test or a waiver
    * - the control/datapath split of the mutation candidates comes from file
        and signal-name rules, not from a review of each line; a status bit
        or a mux select can land in either class
