@@ -67,4 +67,8 @@ BLOCKS = {
         harness=["rtl/rom_scrub/rom_scrub_pkg.sv", "tests/rom_scrub/tb_rom_scrub.sv"],
         test="test_gls_rom_scrub", python_paths=["tests/rom_scrub"], clock="tb_rom_scrub.clk",
         released="tb_rom_scrub.rst_n === 1'b1", flop_clocks=8),
+    "dualch": dict(
+        top="overseer_dualch", toplevel="overseer_dualch", root="overseer_dualch",
+        test="test_gls_dualch", python_paths=["tests/dualch"], clock="overseer_dualch.clk",
+        released="overseer_dualch.rst_n === 1'b1", flop_clocks=8),
 }

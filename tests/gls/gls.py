@@ -25,12 +25,31 @@ def flop_probe(text, block):
     for clocks in block.get("late", {}).values():
         groups.setdefault(clocks, [])
     unreset = re.compile(block["unreset"]) if block.get("unreset") else None
-    scope = None
+    # The instance of each module type in its parent, as the netlist spells it: a
+    # generate block's instance is one escaped name (\g_pair[0].u_filter).
+    parents, module_type = {}, None
+    for line in text.splitlines():
+        module = re.match(r"^module (\S+)", line)
+        if module:
+            module_type = module.group(1)
+            continue
+        instance = re.match(r"^\s*(\\\S+\$\S+)\s+(\S+)\s*\(", line)
+        if instance:
+            parents[instance.group(1)] = (module_type, instance.group(2))
+
+    def instance_path(name):
+        if name not in parents:
+            return block["root"]
+        parent, instance = parents[name]
+        return f"{instance_path(parent)}.{instance}{' ' if instance[0] == chr(92) else ''}"
+
+    scope = pin_scope = None
     for line in text.splitlines():
         module = re.match(r"^module (\S+)", line)
         if module:  # hierarchical synthesis names each module type$path.to.instance
             path = module.group(1).lstrip("\\").partition("$")[2].removeprefix(block["top"])
             scope = block["root"] + path
+            pin_scope = instance_path(module.group(1))
         flop = FLOP.match(line)
         if not flop:
             continue
@@ -38,7 +57,7 @@ def flop_probe(text, block):
         name = f"{scope}.{instance.lstrip(chr(92))}"
         if unreset and unreset.search(name):
             continue
-        pin = f"{scope}.{instance}{' ' if instance[0] == chr(92) else ''}.Q"
+        pin = f"{pin_scope}.{instance}{' ' if instance[0] == chr(92) else ''}.Q"
         clocks = next((late for pattern, late in block.get("late", {}).items()
                        if re.search(pattern, name)), block["flop_clocks"])
         groups[clocks].append(
