@@ -602,16 +602,21 @@ The path from ``safe_req_n`` to ``out_drive`` has no launching or capturing
 clock: it is a deliberate asynchronous path whose figure of merit is its
 delay, the time from the pin to safe outputs. A layout constrains it as:
 
-* ``set_max_delay 10.0 -from [get_ports safe_req_n] -to [get_ports {out_drive[*]}]``:
-  the specification's budget for the combinational safe path inside the block
-  (10 ns); ``safe_req_n`` gets no ``set_input_delay``, so no clocked check
-  applies to this path, only the maximum delay;
+* the path is timed on a virtual clock of its own (``safe_req``): launched
+  at ``safe_req_n`` with no input delay and captured at ``out_drive`` with no
+  output delay, its crossings with ``clk`` cut, and
+  ``set_max_delay 10.0 -from [get_ports safe_req_n] -to [get_ports {out_drive[*]}]``
+  bounds it at the specification's budget for the combinational safe path
+  inside the block (10 ns). A maximum delay against ``clk``'s output delay on
+  ``out_drive`` would be tightened by that delay, and a pin without an input
+  delay would break the rule that every port has one
+  (``flow/safe_out/constraint.sdc``);
 * ``set_false_path -from [get_ports {safe_req_n wdt_trip lockstep_error fault_in[*] readback[*] rst_n}] -to [all_registers -data_pins]``:
   each of these enters a register only at a ``sync_2ff`` or ``reset_sync``
   first stage, with no timing relation to ``clk``;
 * ``safe_req_n`` also reaches the capture flop's asynchronous set, which has
-  no timing relation to ``clk`` (no input delay, so no recovery or removal
-  check from the pin); the flop must not be replaced by one without an
+  no timing relation to ``clk`` (cut by a false path to the asynchronous
+  pins, so no recovery or removal check from the pin); the flop must not be replaced by one without an
   asynchronous set, and the input path should keep the pulse width above
   `Minimum pulse width`_;
 * ``out_drive`` keeps its ordinary ``set_output_delay``: the paths from
