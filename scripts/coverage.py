@@ -126,7 +126,7 @@ def main():
     covers = defaultdict(int)  # the checkers' cover properties: (file, line) -> count
     bins = defaultdict(lambda: defaultdict(int))
     for bench in benches:
-        folder = run.BUILD / bench.name
+        folder = run.RESULTS / bench.name
         data, log = folder / run.COVERAGE_FILE, folder / "test.log"
         if not data.is_file() or not log.is_file():
             problems.append(f"{bench.name}: no coverage data or test log (run make test)")

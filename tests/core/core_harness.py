@@ -20,6 +20,7 @@ from model.assembler import assemble_with_symbols
 from model.isa_model import (BANK_ROWS, HALT_CAUSE_NAMES, HALT_CAUSE_STEP, PC_MASK,
                              RAM_WORD_WIDTH, SFR_MMIO_FIRST, SFR_PCH, IsaModel,
                              decode, disassemble, ram_word)
+from top.top_env import check_rom_timing
 
 CLOCK_PS = 27126
 HALF_CLOCK_PS = CLOCK_PS // 2
@@ -126,6 +127,7 @@ class CoreBench:
         # edge, whatever the random initial state.
         dut.rst_n.value = 1
         await Timer(1, unit="ns")
+        check_rom_timing(dut)
         dut.rst_n.value = 0
         await Timer(1, unit="ns")
         Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False)

@@ -1,5 +1,7 @@
 // tb_overseer_seq: top-level test harness. Adds a program memory model on the
 // ROM bus and a glitch overlay on the UART receive line; cocotb drives the rest.
+// The read timing is a run-time input (plusarg ROM_SYNC_READ, default the parameter), so
+// that benches of both timings share one build.
 module tb_overseer_seq #(
     parameter int unsigned RAM_BANKS = 2,
     parameter int unsigned BAUD_DIV = 20,
@@ -41,7 +43,15 @@ module tb_overseer_seq #(
     sync_read_data <= prog_mem[rom_addr];
   end
 
-  assign rom_data = ROM_SYNC_READ ? sync_read_data : prog_mem[rom_addr];
+  int unsigned rom_sync_read;
+
+  initial begin
+    if (!$value$plusargs("ROM_SYNC_READ=%d", rom_sync_read)) begin
+      rom_sync_read = 32'(ROM_SYNC_READ);
+    end
+  end
+
+  assign rom_data = (rom_sync_read != 0) ? sync_read_data : prog_mem[rom_addr];
 
   overseer_seq_top #(
       .RAM_BANKS(RAM_BANKS),

@@ -3,6 +3,7 @@ host lines, the program-memory model, state read-back and a frame model that giv
 the expected response of every request."""
 
 import logging
+import os
 import random
 
 import cocotb
@@ -27,6 +28,16 @@ def clock_index(time_ps):
 
 def now_ps():
     return int(round(get_sim_time("ps")))
+
+
+def check_rom_timing(dut):
+    """tb_overseer_seq takes its program-memory timing at run time (plusarg ROM_SYNC_READ,
+    passed by tests/run.py; set by an initial block, so read after time 0): it must be the
+    bench's."""
+    if "BENCH_ROM_SYNC_READ" in os.environ and dut._name == "tb_overseer_seq":
+        expected = int(os.environ["BENCH_ROM_SYNC_READ"])
+        assert int(dut.rom_sync_read.value) == expected, (
+            f"harness ROM_SYNC_READ {int(dut.rom_sync_read.value)}, the bench's {expected}")
 
 
 class TopEnv:
@@ -72,6 +83,7 @@ class TopEnv:
         # the initial state of its flops.
         dut.rst_n.value = 0
         await Timer(1, unit="ns")
+        check_rom_timing(dut)
         dut.rst_n.value = 1
         await Timer(1, unit="ns")
         dut.rst_n.value = 0
