@@ -21,7 +21,8 @@ def release_bench(name, test_module, ram_banks, baud_div, seed, rom_sync_read=0,
 BENCHES = [
     release_bench("release_init_banks1", "test_ram_init", 1, 4, 6101),
     release_bench("release_init_banks2", "test_ram_init", 2, 4, 6102, rom_sync_read=1),
-    release_bench("release_init_banks16", "test_ram_init", 16, 4, 6103, timeout_s=900),
+    # BAUD_DIV 5 as top_commands_banks16_sync, the other bench of 16 banks: one build.
+    release_bench("release_init_banks16", "test_ram_init", 16, 5, 6103, timeout_s=900),
     release_bench("release_parity", "test_parity", 2, 5, 6201),
     # BAUD_DIV 5 is not a multiple of 4: frame ends meet every core phase.
     release_bench("release_breakpoints", "test_breakpoints", 2, 5, 6301),
