@@ -172,7 +172,7 @@ gls: pnr-check
 	$(PYTHON) tests/gls/gls.py $(BLOCK) $(GLS_NETLIST)
 
 # Deliberate one-line RTL faults, each in a copy of the tree under build/mutants/.
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell nproc)
 
 mutants:
 	$(PYTHON) scripts/mutants.py --jobs $(MUTANT_JOBS)

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Runs every task of every formal/**/*.sby with SymbiYosys, FORMAL_JOBS at a
-# time, one line each; fails unless each file has a prove task and every
+# Runs every task of every formal/**/*.sby with SymbiYosys, FORMAL_JOBS (default
+# nproc) at a time, one line each; fails unless each file has a prove task and every
 # task (prove, or cover beside it) ends in PASS.
 set -u
 cd "$(dirname "$0")/.."
@@ -38,7 +38,7 @@ run() {
 }
 export -f run
 
-printf '%s\n' "${jobs[@]}" | xargs -P "${FORMAL_JOBS:-4}" -L1 bash -c 'run "$@"' _ | tee build/formal/summary.txt
+printf '%s\n' "${jobs[@]}" | xargs -P "${FORMAL_JOBS:-$(nproc)}" -L1 bash -c 'run "$@"' _ | tee build/formal/summary.txt
 passed=$(grep -c '^PASS ' build/formal/summary.txt)
 echo "formal: $passed of ${#jobs[@]} tasks PASS (logs in build/formal)"
 [ "$status" -eq 0 ] && [ "$passed" -eq "${#jobs[@]}" ]

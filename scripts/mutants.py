@@ -3,7 +3,9 @@
 Candidate lines are the statements of the design's RTL (file lists below; no packages,
 interfaces, checkers, declarations or comments), split into control and datapath. shuf draws
 the lines from a fixed seed, so the draw is re-made the same way after the RTL changes. Each
-fault goes into its own copy under build/mutants/<n>/; the product is never modified.
+fault goes into its own copy under build/mutants/<n>/; the product is never modified. A fault
+runs the tests that caught it in the table as last generated first, and its benches' tests only
+if it survives them; each run ends at its first failing test.
 
 The companion blocks' draw (--companions) is stratified by block, so that every block gets
 at least four faults: for each class, shuf (same seed) first draws COMPANION_PER_BLOCK_CLASS
@@ -396,15 +398,26 @@ def known_failures():
             if line.strip() and not line.startswith("#")}
 
 
-def run_bench(folder, spec, timeout_s):
-    """Run one bench, or some of its tests, in a copy: (verdict, note, seconds), the verdict
-    "pass", "fail", "build error", "time-out" or "crash"."""
+def run_bench(folder, spec, timeout_s, results=None):
+    """Run one bench, or some of its tests, in a copy, stopping at the first failing test:
+    (verdict, note, seconds), the verdict "pass", "fail", "build error", "time-out" or
+    "crash"; the note of a failure names the test that failed. results: a folder of its own
+    for the bench's results, for runs of one bench side by side in one copy."""
     bench, _, tests = spec.partition("::")
-    build = folder / "build" / "sim" / bench
+    build = (results or folder / "build" / "sim") / bench
     environment = dict(os.environ)
+    if results:
+        environment["SIM_RESULTS_DIR"] = str(results)
     environment.pop("COCOTB_TEST_FILTER", None)
     if tests:
         environment["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(tests.split(",")) + ")$"
+    # The Verilator runtime library of every copy's builds is compiled once; each fault's
+    # build gets one core.
+    environment["SIM_RUNTIME_DIR"] = str(REPO / "build" / "sim" / "runtime")
+    environment["SIM_BUILD_JOBS"] = "1"
+    listed = {key for key in known_failures() if key.startswith(f"{bench}::")}
+    if not listed:  # a listed failure must not end the run of the other tests
+        environment["COCOTB_MAX_FAILURES"] = "1"
     started = time.monotonic()
     try:
         completed = subprocess.run(
@@ -415,19 +428,57 @@ def run_bench(folder, spec, timeout_s):
     elapsed = time.monotonic() - started
     results = build / "results.xml"
     if results.is_file():
-        failed = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
+        cases = list(ElementTree.parse(results).getroot().iter("testcase"))
+        # In the order they ran: after the first failure cocotb scores the rest failed too.
+        failed = [case.get("name") for case in cases
                   if case.find("failure") is not None or case.find("error") is not None]
-        failed = [name for name in failed if f"{bench}::{name}" not in known_failures()]
-        ran = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")]
+        failed = [name for name in failed if f"{bench}::{name}" not in listed]
+        ran = [case.get("name") for case in cases]
         if not ran or (tests and sorted(ran) != sorted(tests.split(","))):
             return "crash", f"tests run: {ran}", elapsed
-        return ("fail", ", ".join(failed), elapsed) if failed else ("pass", "", elapsed)
+        return ("fail", failed[0], elapsed) if failed else ("pass", "", elapsed)
     log = (build / "test.log").read_text(errors="replace") if (build / "test.log").is_file() else ""
     if not log:
         return "build error", (completed.stdout + completed.stderr)[-300:], elapsed
     if re.search(r"Assertion failed|%Error|\$stop|\$fatal", log):
         return "fail", "a checker stopped the simulation", elapsed
     return "crash", (completed.stdout + completed.stderr)[-300:], elapsed
+
+
+def previous_killers():
+    """(file, old text, new text) -> "bench::test,..." of the faults the table (as last
+    generated) names as killed, with the tests that caught them."""
+    killers = {}
+    if not TABLE.is_file():
+        return killers
+    rows = re.findall(r"^   \* - (.*)\n((?:     - .*\n)+)", TABLE.read_text(), re.M)
+    for first, rest in rows[1:]:
+        values = [first] + re.findall(r"^     - (.*)$", rest, re.M)
+        if len(values) != 8 or values[7] != "killed" or "::" not in values[6]:
+            continue
+        bench, _, names = values[6].partition("::")
+        tests = [name.strip() for name in names.split(",")]
+        if all(re.fullmatch(r"\w+", name) for name in tests):
+            path = "rtl/" + values[1].rpartition(":")[0]
+            killers[(path, values[4], values[5])] = f"{bench}::{','.join(tests)}"
+    return killers
+
+
+def first_spec(fault, killers):
+    """The tests that killed this fault last time, when they are tests of one of its benches
+    now."""
+    found = killers.get((fault["path"], cell(fault["old"]), cell(fault["new"])))
+    if not found:
+        return None
+    for spec in fault["bench"].split():
+        bench, _, tests = spec.partition("::")
+        if found.partition("::")[0] != bench:
+            continue
+        names = found.partition("::")[2].split(",")
+        if tests and not set(names) <= set(tests.split(",")):
+            return None
+        return found if found != spec else None
+    return None
 
 
 def proved_equivalent(folder):
@@ -462,10 +513,11 @@ def judge(fault, outcome):
     return "UNJUDGED", f"{verdict}: {note}"
 
 
-def write_table(faults):
-    def cell(text):
-        return "``" + text.strip().replace("`", "'") + "``" if text.strip() else "(line removed)"
+def cell(text):
+    return "``" + text.strip().replace("`", "'") + "``" if text.strip() else "(line removed)"
 
+
+def write_table(faults):
     rows = [[str(fault["index"]), f"{fault['path'].removeprefix('rtl/')}:{fault['number']}",
              fault["kind"], fault["operator"], cell(fault["old"]), cell(fault["new"]),
              fault["caught_by"].partition("::")[0] + "::" + fault["note"]
@@ -508,7 +560,7 @@ def write_table(faults):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--list", action="store_true", help="print the draw, run nothing")
     parser.add_argument("--timeout-factor", type=float, default=4.0,
                         help="a fault's wall-clock limit, in times its bench's clean run")
@@ -534,33 +586,42 @@ def main():
                   f"[{fault['operator']}] {fault['bench']}\n   - {fault['old'].strip()}\n"
                   f"   + {fault['new'].strip()}")
         return 0
-    # One clean run per bench, of every test a fault runs: the faults' tests must pass on
-    # the product, and its time sets their wall-clock limit.
-    clean_specs = {}
-    for spec in (spec for fault in faults for spec in fault["bench"].split()):
-        bench, _, tests = spec.partition("::")
-        wanted = clean_specs.setdefault(bench, set())
-        wanted |= set(tests.split(",")) if tests else {"*"}
-    clean_specs = {bench: bench if "*" in tests else f"{bench}::{','.join(sorted(tests))}"
-                   for bench, tests in clean_specs.items()}
+    # Each fault runs first the tests that killed it last time (the table names them), then,
+    # if it survives them, its benches' tests in turn; each stops at the first failing test.
+    # Every such run is made once on an unmodified copy first: its tests must pass on the
+    # product, and its time sets the fault's wall-clock limit.
+    killers = previous_killers()
+    for fault in faults:
+        fault["specs"] = [spec for spec in [first_spec(fault, killers)] + fault["bench"].split()
+                          if spec]
+    clean_specs = sorted({spec for fault in faults for spec in fault["specs"]})
     make_copy(WORK / "clean")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         clean = dict(zip(clean_specs, pool.map(
-            lambda spec: run_bench(WORK / "clean", spec, 3600), clean_specs.values())))
-        broken = {bench: outcome for bench, outcome in clean.items() if outcome[0] != "pass"}
+            lambda spec: run_bench(WORK / "clean", spec, 3600,
+                                   WORK / "clean" / "build" / "runs" / str(clean_specs.index(spec))),
+            clean_specs)))
+        broken = {spec: outcome for spec, outcome in clean.items() if outcome[0] != "pass"}
+        # Last time's killing tests that do not pass as a run of their own (renamed, or
+        # depending on the tests before them) are left out; the benches' tests must pass.
+        for fault in faults:
+            fault["specs"] = [spec for spec in fault["specs"]
+                              if spec not in broken or spec in fault["bench"].split()]
+        broken = {spec: outcome for spec, outcome in broken.items()
+                  if any(spec in fault["bench"].split() for fault in faults)}
         if broken:
-            for bench, outcome in broken.items():
-                print(f"clean run of {clean_specs[bench]}: {outcome[0]} {outcome[1]}")
+            for spec, outcome in broken.items():
+                print(f"clean run of {spec}: {outcome[0]} {outcome[1]}")
             return 1
 
         def run_fault(fault):
             folder = WORK / str(fault["index"])
             make_copy(folder, fault)
             seconds = 0.0
-            # The limit of each of a fault's benches counts the clean runs of all of them: of
-            # benches that share one simulator build, only the first clean run paid for it.
-            clean_s = sum(clean[spec.partition("::")[0]][2] for spec in fault["bench"].split())
-            for spec in fault["bench"].split():  # in turn, up to the first that does not pass
+            # The limit of each of a fault's runs counts the clean runs of all of them: of
+            # runs that share one simulator build, only the first clean run paid for it.
+            clean_s = sum(clean[spec][2] for spec in fault["specs"])
+            for spec in fault["specs"]:  # in turn, up to the first that does not pass
                 limit = int(60 + args.timeout_factor * clean_s)
                 outcome = run_bench(folder, spec, limit)
                 fault["caught_by"], seconds = spec, seconds + outcome[2]
@@ -569,7 +630,7 @@ def main():
             outcome = outcome[:2] + (seconds,)
             fault["result"], fault["note"] = judge(fault, outcome)
             print(f"mutant {fault['index']:2d} {fault['path']}:{fault['number']} "
-                  f"{fault['kind']:8s} {fault['operator']:16s} {fault['bench']:20s} "
+                  f"{fault['kind']:8s} {fault['operator']:16s} {fault['caught_by']:20.60s} "
                   f"{fault['result']} {fault['note'][:60]} ({outcome[2]:.0f} s)", flush=True)
             return fault
 
