@@ -680,13 +680,14 @@ reset in operation; throughput, measured.
 Known issues
 ============
 
-* The timing budget is this chapter's; no layout has checked it. The block
-  has not been through ``make pnr``, and the sequencer's own layout constrains
-  its program-memory outputs at 0.75 P (a quarter period outside), not at the
-  0.5 P that the shim needs in front of it. The 0.25 P share of the select
-  path comes from a timing estimate of the synthesized block at the slow
-  corner (about 3.5 ns from ``rom_re`` to ``mem_addr`` before buffering),
-  not from a layout.
+* ``make pnr BLOCK=rom_scrub`` checks the shim's own paths against a
+  tighter budget than this chapter's: 0.125 P each way
+  (``flow/rom_scrub/constraint.sdc``); the layout meets it with 2.883 ns
+  (slow corner) from the sequencer-side pins to the memory pins and 0.691 ns
+  back. The sequencer's own layout still constrains its program-memory
+  outputs at 0.75 P (a quarter period outside), not at the 0.5 P that this
+  chapter's budget needs in front of the shim; they come from registers
+  through one multiplexer, but no layout checks that figure.
 * Hold at the edge that ends Q2 (and Q4) rests on the shim's clock-to-output
   and the memory's output hold time, since the shim changes ``mem_addr``
   right after the sequencer's sampling edge; no layout of the pair checks it.

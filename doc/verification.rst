@@ -38,7 +38,9 @@ Harness
 ``tb_overseer_seq`` wraps ``overseer_seq_top`` (instance ``u_top``) with a
 2048 x 14 program memory (``ROM_SYNC_READ`` = 0: asynchronous read, 1: one
 clock of latency; both are run) and a glitch input XORed onto the receive
-line. Clock period 27.126 ns (36.864 MHz); UART at 115200 baud with
+line. The read timing is an input of the run, not of the build: the plusarg
+``+ROM_SYNC_READ=`` (default the parameter), which ``tests/run.py`` passes
+from the bench's parameter and the benches check at their start. Clock period 27.126 ns (36.864 MHz); UART at 115200 baud with
 ``BAUD_DIV`` = 20 (bit = 320 clocks), or at the bench's ``BAUD_DIV`` (see
 `Benches`_). Reachable inside the top: interfaces
 ``rx_bytes``, ``host_command``, ``response``, ``dbg``, ``core_fetch``,
@@ -146,7 +148,8 @@ bench                           level and parameters          checks
                                                               pulse; field address outside 22..31; events
 ``core_isa_banks1``, 2, 16      ``tb_overseer_seq``,          lock-step against the ISA model through ``obs_*``:
                                 RAM_BANKS 1, 2, 16 (16 with   directed instruction, flag, undefined-code, stack,
-                                synchronous ROM)              RAM-range, INDF and computed-jump programs
+                                synchronous ROM); BAUD_DIV    RAM-range, INDF and computed-jump programs
+                                4, 20, 5 (no UART)
 ``core_random_banks2``, 16      ``tb_overseer_seq``           random streams, random IRQ edges, a closing fault
 ``core_irq_banks1``             ``tb_overseer_seq``           interrupts: IF timing, skip cases, RETFIE, INTCON
                                                               write window, clocks per instruction
@@ -166,7 +169,7 @@ bench                           level and parameters          checks
 ``top_glitch_a`` .. ``d``       BAUD_DIV 20, ROM async (a,    250 glitched frames each on its own seed (glitch
                                 c) and synchronous (b, d)     target)
 ``release_init_banks1``, 2, 16  RAM_BANKS 1, 2 (synchronous   RAM and stack entries zero after the block reset
-                                ROM), 16; BAUD_DIV 4          from random state (REG_READ of every byte and the
+                                ROM), 16; BAUD_DIV 4 (16: 5)  from random state (REG_READ of every byte and the
                                                               words directly); RESET_CORE keeps the RAM and
                                                               resets stack, breakpoints and arm; first fetch
                                                               (strap 0) in clock RAM_BANKS x 128
@@ -202,7 +205,13 @@ figure the specification states at a ``BAUD_DIV`` run at it: the glitch
 target and the halt latency at 20, the four-phase halt latency at 21. A bench
 can run part of a test module (``tests``) and leave the rest to another
 (``skip_tests``); the runner refuses a skipped test that no bench runs.
-Benches with the same top, sources and parameters share one build.
+Benches with the same top, sources and elaboration parameters share one
+build: the runner builds each such model once, the models that the longest
+benches need first, and starts each bench as soon as its model is built. The
+core benches use no UART and take the ``BAUD_DIV`` of top-level benches of
+their RAM size (4 at one bank, 20 at two, 5 at sixteen), and
+``release_init_banks16`` runs at 5 as ``top_commands_banks16_sync`` does, so
+that they share those builds: the 24 benches of ``tb_overseer_seq`` run on 7.
 
 The companion blocks' benches below run each on its own fixed seed, with the
 block's checkers bound (in the system benches every block's and the
@@ -619,7 +628,8 @@ Formal
 ======
 
 ``make formal`` (``scripts/formal.sh``) runs every task of every
-``formal/**/*.sby`` with SymbiYosys, four at a time (``FORMAL_JOBS``), each
+``formal/**/*.sby`` with SymbiYosys, as many at a time as ``nproc`` counts
+cores (``FORMAL_JOBS``), each
 under a time limit (``FORMAL_TIMEOUT``, 600 s), and prints one line per task:
 status, file and task, mode, time. It fails on a file with no ``prove`` task,
 on a task in any other mode than ``prove`` or ``cover``, and on any status
@@ -1025,8 +1035,8 @@ target          checks
                 default parameters and without them at other parameters (``RAM_BANKS`` = 16 for
                 the sequencer); ``slang -Werror`` likewise; Verible format check
                 (``--verify``) of every ``.sv`` file
-``test``        ``tests/run.py``: builds and runs every registered bench on fixed seeds, echoes
-                the ``FIGURE`` lines; fails on a failing test not listed in
+``test``        ``tests/run.py``: builds each distinct model once and runs every registered bench
+                on it on fixed seeds, ``nproc`` jobs at a time, echoes the ``FIGURE`` lines; fails on a failing test not listed in
                 ``tests/known_failures.txt``, a crashed or timed-out bench, a bench with no test,
                 or a test a bench lists that did not run; builds with coverage for ``coverage``
                 and prints wall and CPU seconds and simulated time per bench
@@ -1041,8 +1051,8 @@ target          checks
 ``formal``      ``scripts/formal.sh``: every task of every ``formal/**/*.sby`` to PASS by
                 k-induction or PDR, cover tasks included (`Formal`_)
 ``mutants``     ``scripts/mutants.py``: the 30 deliberate faults below, each in its own copy of the
-                tree, run against its bench (``MUTANT_JOBS`` at a time, default 4); writes
-                ``doc/mutants.rst``; fails on a survivor that is neither proved equivalent nor
+                tree, run against the tests that caught it last, then its bench (``MUTANT_JOBS``
+                at a time, default ``nproc``); writes ``doc/mutants.rst``; fails on a survivor that is neither proved equivalent nor
                 waived, on more than two waivers, and on a run that could not be judged
 ``pnr``         the stock OpenROAD flow on sky130hd for one block, ``BLOCK`` (default ``seq``;
                 ``mmio_bridge``, ``lockstep``, ``seq_lockstep``, ``wdt``, ``safe_out``, ``icap``,
@@ -1074,7 +1084,8 @@ target          checks
 
 CI (``.ci/run``) installs the pinned Python packages, checks the tools, and
 runs ``make lint test elab coverage formal mutants`` (``coverage`` after
-``test``, whose data it reads; ``mutants`` with ``MUTANT_JOBS`` = 4), aiming
+``test``, whose data it reads; every target with as many jobs as ``nproc``
+counts cores), aiming
 at ten minutes for ``lint test elab`` and thirty in all. Measured on a clean
 clone on this machine (8 cores): 22 min 51 s in all, of which ``make lint``
 13 s, ``make test`` 489 s and ``make elab`` 21 s (the README gives the rest).
@@ -1108,8 +1119,14 @@ modified.
   all-1, drop a term of a multi-line expression.
 * Each fault runs the shortest bench of its unit (unit benches for the UART,
   CRC and MMIO units, core benches for the core, chosen tests of
-  ``top_commands`` for the host units and the top), after the same tests
-  passed on an unmodified copy. A fault is killed only when a test fails; an
+  ``top_commands`` for the host units and the top). It runs first the tests
+  that caught it in the table as last generated (the same file, old and new
+  text), when they are still tests of its bench, and its bench's tests only
+  when it survives those; each run ends at its first failing test, which the
+  table then names. Each such run passed first on an unmodified copy (one
+  that does not is left out, or fails the target when it is the bench's); its
+  copy builds only the model of its bench, with the Verilator runtime library
+  shared by all copies. A fault is killed only when a test fails; an
   assertion of a bound checker that stops the simulation counts. A build
   error, a crash or a run past four times the clean run's time (plus one
   minute) is not a kill and fails the target.
@@ -1176,7 +1193,8 @@ Sign-off
 ========
 
 Release 1.0 figures of ``overseer_seq_top`` at ``RAM_BANKS`` = 2, each from
-the make target named:
+the make target named (the coverage, formal and mutation figures of this
+commit, the companion blocks included, are in the README):
 
 ======================================  ===============================================  ====================
 figure                                  measured                                         make target
@@ -1205,6 +1223,27 @@ between the pins at the die edge and the power rails). ``flow/seq/constraint.sdc
 states each timing exception with its reason: the asynchronous inputs as false
 paths and the program-memory read as a two-cycle path (`External timing
 budget`_).
+
+Sign-off of the companion blocks
+--------------------------------
+
+``make pnr BLOCK=<block>`` lays out each companion block with the
+sequencer's flow settings (``flow/common.mk``), at 36.864 MHz on ``clk`` at
+both corners, every port with a delay. Timing exceptions, each with its
+reason in its ``flow/<block>/constraint.sdc``: the asynchronous inputs and
+resets as false paths into their ``reset_sync`` or ``sync_2ff`` first stages;
+for the watchdog the two clocks (both at 27.127 ns) declared asynchronous
+with their paths kept, each crossing bounded by one destination period of
+maximum delay and hold cut across the domains; for the safe-state driver the
+``safe_req_n`` to ``out_drive`` path bounded by the chapter's 10 ns on a
+virtual clock of its own; for the scrubber 0.125 P each way through the shim
+and ``mem_data`` as a two-cycle path; for the lockstep pair the sequencer's
+``rom_data`` two-cycle path, the shadow's delay-line stage included.
+``make pnr-report BLOCK=`` adds the pair's cells per copy (within 5 %) and
+the pass-through delays. The figures, each block on this commit's RTL, are in
+the README's release 1.1 table; ``make gls BLOCK=<block>`` passes on each
+synthesized netlist listed there (``tests/gls/blocks.py`` names each block's
+harness, test and probe settings).
 
 Known issues
 ============
