@@ -1086,9 +1086,11 @@ CI (``.ci/run``) installs the pinned Python packages, checks the tools, and
 runs ``make lint test elab coverage formal mutants`` (``coverage`` after
 ``test``, whose data it reads; every target with as many jobs as ``nproc``
 counts cores), aiming
-at ten minutes for ``lint test elab`` and thirty in all. Measured on a clean
-clone on this machine (8 cores): 22 min 51 s in all, of which ``make lint``
-13 s, ``make test`` 489 s and ``make elab`` 21 s (the README gives the rest).
+at ten minutes for ``lint test elab`` and thirty in all on 8 cores, and at
+75 minutes on 2. Measured on a clean clone of this commit's tree pinned to two
+CPUs (``taskset -c 0,1``): 69 min 9 s in all, of which ``make test`` 2,172 s
+and ``make mutants`` about 36 minutes (the README gives the rest; the 8-core
+figure is an estimate, see the known issues).
 
 Mutation faults
 ===============
@@ -1262,10 +1264,37 @@ today that file lists none.
        at the end of `Companion blocks`_
      - each block is a separate IP with its own chapter; its list names the
        block's limits and the gaps of its benches and proofs
-   * - the 2-core time of ``.ci/run`` (about one hour) is estimated from
-       the CPU seconds, not measured
-     - this machine has 8 cores; on it ``.ci/run`` took 22 min 51 s, of which
-       ``make lint test elab`` 8 min 43 s
+   * - the 8-core time of ``.ci/run`` was not measured on an idle machine
+       for this commit: about 8 minutes for ``make lint test elab`` and 20 in
+       all are estimated from the CPU seconds of the 2-core run
+     - the one clean-clone run of this commit was pinned to two CPUs
+       (``taskset -c 0,1``) while layouts used the other cores: 69 min 9 s,
+       rc 0, ``make test`` 2,172 s (3,107 CPU seconds), ``make mutants`` about
+       36 min
+   * - the lockstep pair's layout (``make pnr BLOCK=seq_lockstep``) has no
+       finished figures: the first run was stopped in detailed route, the
+       second was still in detailed route when this commit was made
+       (19 violations left after its sixth detailed-route iteration); its best figures are those of global route (setup slack
+       +3.773 ns on ``clk``) and of placement (15,218 and 15,504 cells in the
+       two copies)
+     - about 31,000 cells at two corners take more than an hour of detailed
+       route on this machine beside the other work; the pair is two unchanged
+       ``overseer_seq_top`` copies, each laid out clean alone in release 1.0
+   * - the lockstep pair's gate-level test (``make gls BLOCK=seq_lockstep``)
+       has not run to its end: a first run passed the flop probe (4,608 flops
+       known 268 clocks after reset), INFO and PROG_WRITE, then met its own
+       one-hour limit
+     - the netlist of two sequencers runs slowly in Icarus; the sequencer's
+       own gate-level test passes
+   * - the sequencer was not laid out again with the per-block flow
+       (``make pnr BLOCK=seq``, ``flow/common.mk`` and ``flow/seq/``): its
+       layout figures are those of release 1.0
+     - the settings and constraints moved to those files unchanged, and the
+       sequencer's RTL has not changed; a re-run was stopped before its end
+   * - the companion blocks' gate-level tests ran on their layouts'
+       synthesized netlists (``1_2_yosys.v``), not on the routed ones
+     - as for the sequencer: function from X at gate level, timing signed off
+       by ``make pnr`` at both corners
    * - two of the 30 deliberate faults are waived: 19 (the host's RAM write
        data not held) and 23 (``frame_tx``'s default arm); fault 29 is proved
        equivalent by ``eqy``

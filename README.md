@@ -18,16 +18,19 @@ maintenance port with a framed, CRC-checked command protocol.
 
 The specification is in `doc/` (start at `doc/index.rst`). The companion IP
 blocks of the same family (watchdog, MMIO bridge, input capture, safe-state
-outputs, lockstep comparator and sequencer pair) are described below.
+outputs, lockstep comparator and sequencer pair, program-memory CRC scrubber:
+release 1.1; dual-channel safety input monitor: release 1.2) are described
+below.
 
 ## Release 1.0 status
 
 Release 1.0 of the sequencer: every feature of the specification is in the
-RTL and tested, and every release figure below meets its target, each
-measured on this commit's RTL by the make target named beside it. `make pnr` takes
-`overseer_seq_top` to a clean layout at both corners; `make gls` runs the
-layout's synthesized netlist from X. The known-issues list at the end of
-`doc/verification.rst` names no data corruption and no hang; what it lists
+RTL and tested, and every release figure below meets its target. The
+sequencer's RTL has not changed since release 1.0; the layout figures are
+those of its release 1.0 layout (`make pnr`, now `make pnr BLOCK=seq`, not
+laid out again this release), the other figures were measured again on this
+commit by the make target named beside them. The known-issues list at the end
+of `doc/verification.rst` names no data corruption and no hang; what it lists
 are test gaps and documented limits.
 
 | figure | target (specification) | measured | make target |
@@ -36,15 +39,63 @@ are test gaps and documented limits.
 | halt latency | within one instruction | at most 4 clocks from the request (Q1 4, Q2 3, Q3 2, Q4 1); HALT frame end to request at most 2 clocks | `make test` (`core_control_banks2`, `top_halt_latency`, `top_halt_banks16_sync`) |
 | glitch target | >= 99 % of frames with glitches up to 3/16 bit received, no corrupted frame executed | 1000 of 1000 frames (100 %), 0 corrupted frames executed, `BAUD_DIV` 20 | `make test` (`top_glitch_a` .. `d`) |
 | baud tolerance | +/-2 % | 265 of 265 characters at -2.01 % and at +2.00 % | `make test` (`uart_rx`) |
-| coverage | 90 % of lines and branches, every cover point | lines 99.9 % (1892 of 1893), branches 99.4 % (791 of 796), every file at least 99.1 % / 96.3 %; 48 of 48 cover points hit; 19 exclusions with reasons | `make coverage` |
-| formal | complete proofs of the key control properties | 17 of 17 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
-| mutants | 30 one-line faults, at most two waived | sequencer: 27 killed, 1 proved equivalent by `eqy`, 2 waived with reasons, 0 survived; companion blocks' own draw: 10 of 10 killed | `make mutants` |
-| setup / hold slack, slow corner (ss, 100 C, 1.60 V) | >= 0 at 27.127 ns | +5.384 ns / +0.715 ns | `make pnr` (`make pnr-report`) |
-| setup / hold slack, fast corner (ff, -40 C, 1.95 V) | >= 0 at 27.127 ns | +18.521 ns / +0.219 ns | `make pnr` (`make pnr-report`) |
-| routing | every net routed, no DRC or antenna violation | 15,769 of 15,769 nets, 0 DRC, 0 antenna | `make pnr` (`make pnr-report`) |
-| area, cells | - | 211,838 um^2 of standard cells (24,329 instances with taps, fill and diodes; 15,313 cells after synthesis) on a 808.9 x 808.9 um die | `make pnr` (`make pnr-report`) |
-| gate-level test | netlist from X: control outputs known after reset, INFO, PROG_WRITE + RUN, MMIO write on the pins, HALT, STATUS | passes on the layout's synthesized netlist | `make gls` |
-| CI time, 8 cores | ten minutes for `lint test elab`, thirty in all | `.ci/run` 22 min 51 s in all on a clean clone with an empty HOME; `make lint` 13 s, `make test` 489 s, `make elab` 21 s: 8 min 43 s for the three | `.ci/run` |
+| setup / hold slack, slow corner (ss, 100 C, 1.60 V) | >= 0 at 27.127 ns | +5.384 ns / +0.715 ns | `make pnr` (`make pnr-report`), release 1.0 layout |
+| setup / hold slack, fast corner (ff, -40 C, 1.95 V) | >= 0 at 27.127 ns | +18.521 ns / +0.219 ns | `make pnr` (`make pnr-report`), release 1.0 layout |
+| routing | every net routed, no DRC or antenna violation | 15,769 of 15,769 nets, 0 DRC, 0 antenna | `make pnr` (`make pnr-report`), release 1.0 layout |
+| area, cells | - | 211,838 um^2 of standard cells (24,329 instances with taps, fill and diodes; 15,313 cells after synthesis) on a 808.9 x 808.9 um die | `make pnr` (`make pnr-report`), release 1.0 layout |
+| gate-level test | netlist from X: control outputs known after reset, INFO, PROG_WRITE + RUN, MMIO write on the pins, HALT, STATUS | passes on a fresh synthesis of the unchanged RTL: 864 flops and the 2,304 RAM flops known after reset | `make gls` |
+
+## Release 1.1 and 1.2 status: the companion blocks
+
+Release 1.1 is the companion blocks of the sequencer (register port, MMIO
+bridge, watchdog, input capture, safe-state driver, lockstep comparator and
+pair, program-memory CRC scrubber), release 1.2 the dual-channel safety input
+monitor. Every feature of their chapters is in the RTL and tested. Layouts:
+sky130hd, 36.864 MHz (27.127 ns) on `clk` (and on `wdt_clk`), both corners,
+every port with a delay, each block by `make pnr BLOCK=<block>` on this
+commit's RTL; gate-level: `make gls BLOCK=<block>` on the layout's
+synthesized netlist, from X, with the flop probe. The slack columns are
+setup / hold; the targets are >= 0 at both corners, every net routed, no
+router DRC or antenna violation.
+
+| block (`BLOCK`) | cells (instances with taps, fill, diodes) | cell area / die, um^2 | slow corner slack, ns | fast corner slack, ns | nets routed, DRC, antenna | gate-level (`make gls`) |
+|---|---|---|---|---|---|---|
+| `mmio_bridge` | 434 | 3,259 / 11,399 | +12.175 / +0.716 | +13.078 / +0.219 | 393 of 393, 0, 0 | passes, 44 flops known after reset |
+| `overseer_wdt` (`wdt`) | 3,515 | 24,682 / 83,625 | +8.218 / +0.705 | +11.735 / +0.215 | 2,628 of 2,628, 0, 0 | passes, 410 flops known |
+| `overseer_icap` (`icap`) | 8,085 | 64,247 / 205,005 | +6.364 / +0.717 | +11.335 / +0.219 | 5,598 of 5,598, 0, 0 | passes, 385 flops known (the FIFO storage, unreset data, excepted) |
+| `overseer_safe_out` (`safe_out`) | 2,476 | 17,041 / 59,292 | +8.502 / +0.711 | +9.557 / +0.217 | 1,917 of 1,917, 0, 0 | passes, 245 flops known |
+| `lockstep_cmp` (`lockstep`) | 667 | 5,176 / 18,905 | +11.092 / +0.667 | +12.770 / +0.201 | 562 of 562, 0, 0 | passes, 99 flops known |
+| `overseer_seq_lockstep` (`seq_lockstep`) | not finished: the layout was still in detailed route at this commit (see the known issues); at placement 15,218 and 15,504 cells in the two copies | - | global route: setup +3.773 ns on `clk` | - | - | not finished (see the known issues) |
+| `overseer_rom_scrub` (`rom_scrub`) | 2,276 | 16,592 / 57,569 | +0.508 / +0.722 | +2.466 / +0.221 | 1,744 of 1,744, 0, 0 | passes, 256 flops known |
+| `overseer_dualch` (`dualch`, release 1.2) | 3,248 | 22,382 / 76,726 | +8.266 / +0.714 | +11.760 / +0.218 | 2,520 of 2,520, 0, 0 | passes, 325 flops known |
+
+Pass-through and asynchronous paths, from the same layouts (`make
+pnr-report`): the scrubber's sequencer-to-memory path takes 2.883 ns at the
+slow corner (0.925 ns fast) and its memory-to-sequencer path 0.691 ns
+(0.243 ns), each within the 0.125-period (3.391 ns) budget that its
+constraints give it; the safe-state driver's `safe_req_n` to `out_drive` path
+takes 1.314 ns slow (0.443 ns fast) against its chapter's 10 ns.
+
+Measured targets of the companion benches (`make test`, lines marked
+`FIGURE`): a full 2,048-word scrubber pass in 8,192 clocks with gap 0, at the
+block's pins and with the sequencer running (`rom_scrub_*`,
+`scrub_system_*`); the input capture's event FIFO sustains one event per 5
+clocks without loss with the five-read loop, one per clock with EVENT_0 read
+every clock (`icap_fifo_*`); a `safe_req_n` pulse of 1 ps latched at 16
+offsets across the clock in zero-delay simulation (`safe_out_*`); the
+watchdog's clock monitor trips on a stopped, slow and fast `wdt_clk` at four
+clock ratios (`wdt_clock_monitor`); the dual-channel monitor drops a release
+in the clock after a channel leaves OK (`dualch_*`).
+
+## Verification figures of this commit
+
+| figure | target (specification) | measured | make target |
+|---|---|---|---|
+| coverage | 90 % of lines and branches, every cover point | sequencer and companion blocks together: lines 2,441 of 2,442, branches 1,100 of 1,104 (99.6 %); every file at least 99.1 % / 96.6 % (`frame_rx`), every companion file 100 % / 100 %; 48 of 48 cover points hit; 17 exclusions with reasons | `make coverage` |
+| formal | complete proofs of the key control properties | 28 of 28 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
+| mutants, sequencer | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by `eqy`, 2 waived with reasons, 0 survived | `make mutants` |
+| mutants, companion blocks | 30 one-line faults over the companion blocks, at least four a block, at most two waived | 30 of 30 killed (15 control, 15 datapath, at least four in each of the seven blocks), none waived | `make mutants` |
+| CI time | 8 cores: ten minutes for `lint test elab`, thirty in all; 2 cores (`taskset -c 0,1`): 75 minutes | 2 cores: `.ci/run` 69 min 9 s on a clean clone with an empty HOME (`make test` 2,172 s, `make mutants` about 36 min); 8 cores: not measured on an idle machine this time, about 8 min for `lint test elab` and 20 min in all estimated from the CPU seconds | `.ci/run` |
 
 ## What works
 
@@ -83,34 +134,43 @@ plan's cover points, the formal properties, the mutation table
 Companion blocks are separate IPs beside the sequencer, each with its own
 directory, file list, flat-port top, checkers, chapter of the specification
 (`doc/companion.rst`, `doc/mmio_bridge.rst`, `doc/wdt.rst`, `doc/icap.rst`,
-`doc/safe_out.rst`, `doc/lockstep.rst`), model and benches. They share the
+`doc/safe_out.rst`, `doc/lockstep.rst`, `doc/rom_scrub.rst`,
+`doc/dualch.rst`), model and benches. They share the
 register port (`rtl/regport/`) and the `rtl/lib` wrappers; the sequencer's top
 does not change for them.
 
 | block | top | file lists | does |
 |---|---|---|---|
 | register port | `reg_port_if` (interface) | `rtl/regport/regport.f`, `rtl/regport/check.f` | 8-bit synchronous port: address (4 to 6 bits), write and read strobes, read data in the strobe's clock |
-| safe-state output driver | `overseer_safe_out` | `rtl/safe_out/safe_out.f`, `rtl/safe_out/check.f` | `OUTPUTS` (1..8, default 8) outputs with parameter safe values; settle-timed readback compare, staggered test pulses, safe state on readback or test-pulse fault, watchdog trip, lockstep error or safe request, left by a two-byte unlock with no cause active; `safe_req_n` also forces the safe values through one gate per output without a clock (chapter `doc/safe_out.rst`) |
+| safe-state output driver | `overseer_safe_out` | `rtl/safe_out/safe_out.f`, `rtl/safe_out/check.f` | `OUTPUTS` (1..8, default 8) outputs with parameter safe values; settle-timed readback compare, staggered test pulses, timers on a programmable prescaler (tick 1 to 65,536 clocks); safe state on readback or test-pulse fault, watchdog trip, lockstep error, safe request, a software request by register write, or one of `FAULT_INPUTS` (default 2) external fault inputs; left by a two-byte unlock with no cause active; `safe_req_n` forces the safe values through one gate per output without a clock, and a pulse of any width is latched by the `rtl/lib` wrapper `async_pulse_catch` (chapter `doc/safe_out.rst`) |
 | MMIO bridge | `mmio_bridge` | `rtl/mmio_bridge/mmio_bridge.f`, `rtl/mmio_bridge/check.f` | a sequencer program reaches up to four register ports through MMIO registers 28..31; read data and status return through the field write port, a lost field write is retried |
-| windowed watchdog | `overseer_wdt` | `rtl/wdt/wdt.f`, `rtl/wdt/check.f` | counter and windows on its own `wdt_clk`; two-byte key; trips on early service, bad key, timeout; cause register, reset-request pulse, early warning, lock, freeze while halted |
-| debounced input capture | `overseer_icap` | `rtl/icap/icap.f`, `rtl/icap/check.f` | `CHANNELS` (1..8, default 4) synchronized inputs, debounced in ticks of one shared 16-bit prescaler; edge select, 16-bit timestamp captures with overrun flag (old capture kept), atomic 16-bit reads, PENDING and MASK, one `irq` output per channel for the sequencer's IRQ pins |
+| windowed watchdog | `overseer_wdt` | `rtl/wdt/wdt.f`, `rtl/wdt/check.f` | counter and windows on its own `wdt_clk`; two-byte key; trips on early service, bad key, timeout; cause register, reset-request pulse, early warning, lock, freeze while halted; a clock monitor in the `clk` domain trips `trip` with cause CLOCK on a stopped, slow or fast `wdt_clk`; register address 5 bits |
+| debounced input capture | `overseer_icap` | `rtl/icap/icap.f`, `rtl/icap/check.f` | `CHANNELS` (1..8, default 4) synchronized inputs, debounced in ticks of one shared 16-bit prescaler; edge select, 16-bit timestamp captures with overrun flag (old capture kept), atomic reads, PENDING and MASK, one `irq` output per channel for the sequencer's IRQ pins; a 32-bit timebase with debug load; a sequence-of-events FIFO of `EVENT_DEPTH` (default 16) entries {channel, level, 32-bit time}, every event of a clock pushed in channel order, popped atomically, with fill count, saturating EVENT_LOST and a not-empty interrupt `event_irq` |
 | lockstep comparator | `lockstep_cmp` | `rtl/lockstep/lockstep.f`, `rtl/lockstep/check.f` | compares a master's outputs, delayed `DELAY` clocks, with a shadow's in up to eight groups; latches the first mismatch with a per-group syndrome; walking self-test of the compare network on command |
 | lockstep sequencer pair | `overseer_seq_lockstep` | `rtl/lockstep/seq_lockstep.f`, `rtl/lockstep/seq_check.f` | two `overseer_seq_top` copies, the shadow `DELAY` clocks behind on one synchronized input stage; only the master drives the pins; every output compared in five groups |
+| program-memory CRC scrubber | `overseer_rom_scrub` | `rtl/rom_scrub/rom_scrub.f`, `rtl/rom_scrub/check.f` | bus shim between the sequencer's program-memory pins and the memory, one multiplexer level and no register on the sequencer's paths; reads one word in the Q3/Q4 clocks of each instruction slot, dropping its select in any fetch clock; CRC-32 passes over START..END, continuous with a gap or single; REF with LEARN and LOCK; latched ERROR on `crc_error` (mismatch, write while locked), MODIFIED on a program load, self-test inversion, `pass_done` (chapter `doc/rom_scrub.rst`) |
+| dual-channel safety input monitor (release 1.2) | `overseer_dualch` | `rtl/dualch/dualch.f`, `rtl/dualch/check.f` | `PAIRS` (1..4, default 2) contact pairs, each input synchronized and debounced; equivalent or antivalent; discrepancy time; a demand on both channels before it arms again; automatic start or a monitored manual reset button (held between MIN and MAX, released on its falling edge); `pair_release`, latched `pair_fault`, `pair_irq`; configuration LOCK (chapter `doc/dualch.rst`) |
 
 Each block is in `make lint`, `make test`, `make elab`, `make coverage`
 (through its benches' file lists), `make formal` (its proofs under
-`formal/<block>/`) and `make mutants` (a draw of its own, 10 faults over the
-five blocks, `doc/mutants_companion.rst`). Not yet: `make pnr` lays out the
-sequencer only. Their benches (`tests/wdt/`, `tests/bridge/`,
-`tests/icap/`, `tests/safe_out/`, `tests/lockstep/`) compare every output with
-the block's model clock by clock; the system benches (`tests/system/`,
-`tests/icap_system/`) run sequencer programs that reach the blocks through
-`mmio_bridge`: a serviced watchdog, a stalled and an early service that trip
-it, the driver's outputs commanded and forced safe by a watchdog trip, and
-input captures stored by an interrupt routine. The lockstep pair runs the
-command flow and random programs with no false mismatch and detects a flop
-fault in each compare group of either copy. Each block's known issues are at
-the end of its chapter.
+`formal/<block>/`), `make mutants` (a draw of its own, 30 faults over the
+seven blocks, at least four each, `doc/mutants_companion.rst`), `make pnr
+BLOCK=<block>` and `make gls BLOCK=<block>`. Their benches (`tests/wdt/`,
+`tests/bridge/`, `tests/icap/`, `tests/safe_out/`, `tests/lockstep/`,
+`tests/rom_scrub/`, `tests/dualch/`) compare every output with the block's
+model clock by clock; the system benches (`tests/system/`,
+`tests/icap_system/`, `tests/scrub_system/`, `tests/dualch_system/`) run
+sequencer programs that reach the blocks through `mmio_bridge`: a serviced
+watchdog, a stalled and an early service that trip it, a stopped `wdt_clk`
+found by the clock monitor; the driver's outputs commanded and forced safe by
+a watchdog trip, a software request and a fault input; input captures and
+the event FIFO drained by interrupt routines; the sequencer fetching through
+the scrubber from both memory types while a program runs it, a corrupted
+word found by the next pass and `crc_error` forcing the driver safe; a pair
+fault of the dual-channel monitor forcing the driver safe. The lockstep pair
+runs the whole `top_commands` module and interrupt-driven programs with no
+false mismatch and detects a flop fault in each compare group of either copy.
+Each block's known issues are at the end of its chapter.
 
 ## Build and test
 
@@ -129,27 +189,29 @@ one by one:
 | target | what it checks |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the sequencer and on each companion top, with and without checkers; Verible format check of every `.sv` file. Waivers, each with its reason, in `rtl/lint/verilator.vlt`, `rtl/lockstep/lockstep.vlt` and one inline in `rtl/mmio_bridge/mmio_bridge.sv`. |
-| `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
+| `make test` | every cocotb bench on Verilator, fixed seeds, assertions on, random initial state; each distinct model (top, sources, elaboration parameters) is built once and every bench that uses it runs on that build, as many at a time as `nproc` counts cores; prints the measured targets (lines marked `FIGURE`). `python3 tests/run.py --list` lists the benches; `python3 tests/run.py NAME` runs one. |
 | `make elab` | Yosys reads the sequencer (RAM_BANKS 2 and 16) and each companion top as synthesis does (no checkers): no latch, no combinational loop, no undriven or multiply driven net, no inferred memory; and synthesizes the lockstep pair with both copies kept apart, printing their cell counts. |
 | `make coverage` | line and branch coverage of the design RTL (no checkers, harnesses or benches), merged over every bench of the last `make test`, whole and per file, and the test plan's cover points; fails below 90 %, on an unhit cover point not named in the known issues, and on missing, stale or unparsed data. Report in `build/coverage/report.txt`. |
-| `make formal` | every task of every `formal/**/*.sby` with SymbiYosys (k-induction or PDR), four at a time; fails on any status but PASS and on a file without a prove task. |
-| `make mutants` | 30 deliberate one-line RTL faults in the sequencer and 10 in the companion blocks, each applied to a copy of the tree under `build/mutants/` (`build/mutants_companion/`) and run against its bench (`MUTANT_JOBS`, default 4); writes the generated tables `doc/mutants.rst` and `doc/mutants_companion.rst`; fails on a survivor that is neither proved equivalent by `eqy` nor waived (two at most, each with its reason) and on a run that cannot be judged. |
-| `make pnr` | the stock OpenROAD flow on sky130hd with `flow/config.mk` and `flow/constraint.sdc` (needs `$FLOW_HOME`), then `make pnr-report`; outside CI. |
-| `make pnr-report` | reads the finished layout's reports: cells, area, worst setup and hold slack at the slow and fast corners, routed nets, router DRC and antenna counts; fails on a missing or unreadable report and on any missed target. |
-| `make gls` | one top-level test of the flow's synthesized netlist (`GLS_NETLIST`, default the flow's `1_2_yosys.v`) in Icarus with the kit's cell models, from X: every control output and every reset flop known after reset, then INFO, PROG_WRITE, RUN, MMIO writes on the pins, HALT, STATUS against the frame model; outside CI. |
+| `make formal` | every task of every `formal/**/*.sby` with SymbiYosys (k-induction or PDR), as many at a time as `nproc` counts cores (`FORMAL_JOBS`); fails on any status but PASS and on a file without a prove task. |
+| `make mutants` | 30 deliberate one-line RTL faults in the sequencer and 30 in the companion blocks, each applied to a copy of the tree under `build/mutants/` (`build/mutants_companion/`) and run against the tests that caught it in the last generated table, then, if it survives them, against its benches, each run ending at the first failing test (`MUTANT_JOBS` at a time, default `nproc`); writes the generated tables `doc/mutants.rst` and `doc/mutants_companion.rst`; fails on a survivor that is neither proved equivalent by `eqy` nor waived (two at most, each with its reason) and on a run that cannot be judged. |
+| `make pnr` | the stock OpenROAD flow on sky130hd for one block, `BLOCK=` `seq` (default), `mmio_bridge`, `lockstep`, `seq_lockstep`, `wdt`, `safe_out`, `icap`, `rom_scrub`, `dualch`: `flow/<block>/config.mk` (shared settings in `flow/common.mk`) and `flow/<block>/constraint.sdc` (needs `$FLOW_HOME`), then `make pnr-report BLOCK=`; `make pnr-all` runs every block in turn; outside CI. |
+| `make pnr-report` | reads a finished layout's reports (`BLOCK=`): cells, area, worst setup and hold slack at the slow and fast corners, routed nets, router DRC and antenna counts, the pair's cells per copy, the pass-through delays; fails on a missing or unreadable report section and on any missed target. |
+| `make gls` | one top-level test of the block's synthesized netlist (`BLOCK=`, `GLS_NETLIST`, default the flow's `1_2_yosys.v`) in Icarus with the kit's cell models, from X: every control output and every reset flop known after reset (a flop probe generated from the netlist), then one test against the block's model (for the sequencer: INFO, PROG_WRITE, RUN, MMIO writes on the pins, HALT, STATUS against the frame model); outside CI. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 
-CI time. `.ci/run` on a clean clone, with an empty HOME, on this machine
-(8 cores, otherwise idle) took 22 min 51 s (rc 0): `make test` 489 s with 8
-jobs (54 benches, 3,711 CPU seconds), `make lint` 13 s and `make elab` 21 s
-(timed apart on the same tree), so 8 min 43 s for `make lint test elab`;
-`make coverage` and `make formal` under a minute together, and `make mutants`
-with 4 jobs (30 sequencer and 10 companion faults) most of the rest, about
-13 minutes. An earlier run of the same targets with a layout beside it took
-26 min 33 s. On a 2-core machine the run is estimated (from the CPU seconds,
-not measured) at about one hour, inside CI's 120-minute limit.
-`tests/run.py` prints each bench's wall and CPU seconds and simulated time
-(also in `build/sim/timings.txt`).
+CI time. `.ci/run` on a clean clone of this commit's tree, with an empty
+HOME, pinned to two CPUs (`taskset -c 0,1`) on this 8-core machine while
+layouts ran on other cores, on 2026-12-19: 69 min 9 s (rc 0). Of that, about
+1 min for the venv and `make lint`, `make test` 2,172 s (74 benches on 40
+model builds, 3,107 CPU seconds, 1,048 of them builds), `make elab` 38 s,
+`make coverage` 6 s, `make formal` 84 s (28 tasks) and `make mutants`
+about 36 min (30 sequencer and 30 companion faults, 2 jobs). The 8-core time
+was not measured on an idle machine this time: from the same CPU seconds,
+`make lint test elab` comes to about 8 minutes and `.ci/run` to about
+20 minutes on 8 idle cores (an estimate, not a measurement). Before the build
+sharing, `make test` took 5,851 CPU seconds for 52 benches on this machine.
+`tests/run.py` prints each bench's and each build's wall and CPU seconds and
+simulated time (also in `build/sim/timings.txt`).
 
 ## Layout
 
@@ -157,7 +219,7 @@ not measured) at about one hour, inside CI's 120-minute limit.
 |---|---|
 | `rtl/pkg/` | `overseer_pkg`: every named constant |
 | `rtl/if/` | interfaces with modports between the units |
-| `rtl/lib/` | two-flop synchronizer, reset synchronizer, 1R1W flop RAM, four-phase handshake crossing (its checker in `rtl/lib/check/`) |
+| `rtl/lib/` | two-flop synchronizer, reset synchronizer, 1R1W flop RAM, flop RAM with several write ports, four-phase handshake crossing, asynchronous pulse catcher (their checkers in `rtl/lib/check/`) |
 | `rtl/uart/` | baud generator, UART receiver and transmitter |
 | `rtl/host/` | CRC-16, frame receiver, command executor, frame transmitter, program-memory port |
 | `rtl/mmio/` | MMIO registers |
@@ -169,19 +231,21 @@ not measured) at about one hour, inside CI's 120-minute limit.
 | `rtl/icap/` | `overseer_icap` companion block |
 | `rtl/safe_out/` | `overseer_safe_out` companion block |
 | `rtl/lockstep/` | `lockstep_cmp` companion block and the `overseer_seq_lockstep` pair |
+| `rtl/rom_scrub/` | `overseer_rom_scrub` companion block |
+| `rtl/dualch/` | `overseer_dualch` companion block (release 1.2) |
 | `rtl/*/check/` | checker modules with the assertions, attached with `bind` |
 | `rtl/overseer_seq.f`, `rtl/overseer_seq_check.f` | file lists used by every tool |
-| `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`), top-level harness (`tests/tb/`), system harness (`tests/system/`), test programs (`tests/cases/`) |
+| `tests/` | cocotb benches (`tests/<area>/benches.py`), models (`tests/model/`), shared helpers (`tests/lib/`: cover points, line glitches, the register-port bench environment), top-level harness (`tests/tb/`), system harnesses (`tests/system/`, `tests/scrub_system/`, `tests/dualch_system/`, `tests/icap_system/`), test programs (`tests/cases/`) |
 | `doc/` | the specification |
-| `formal/wdt/`, `formal/mmio_bridge/`, `formal/lib/`, `formal/lockstep/`, `formal/icap/`, `formal/safe_out/` | SymbiYosys proofs of the companion blocks and the handshake crossing |
+| `formal/wdt/`, `formal/mmio_bridge/`, `formal/lib/`, `formal/lockstep/`, `formal/icap/`, `formal/safe_out/`, `formal/rom_scrub/`, `formal/dualch/` | SymbiYosys proofs of the companion blocks and the handshake crossing |
 | `formal/core/`, `formal/core_debug/`, `formal/host_core/`, `formal/cmd_exec/`, `formal/frame_rx/`, `formal/uart_rx/`, `formal/mmio_regs/`, `formal/common/` | proof harnesses of the sequencer's units and small groups of them |
 | `scripts/formal.sh` | runs the proofs for `make formal` |
 | `scripts/elab.tcl` | the Yosys elaboration check |
 | `scripts/filelist.sh` | prints the sources of a file list (used by `make pnr`) |
-| `scripts/mutants.py` | draws, applies and runs the deliberate faults of `make mutants`; generates `doc/mutants.rst` |
+| `scripts/mutants.py` | draws, applies and runs the deliberate faults of `make mutants`; generates `doc/mutants.rst` and `doc/mutants_companion.rst` |
 | `scripts/pnr_corners.tcl`, `scripts/pnr_report.py` | per-corner slack and net count of the layout; the report reader of `make pnr-report` |
-| `tests/gls/` | the gate-level runner and test of `make gls` |
-| `flow/` | OpenROAD flow settings (`config.mk`) and timing constraints (`constraint.sdc`) for `make pnr` |
+| `tests/gls/` | the gate-level runner of `make gls`, its block table (`blocks.py`) and one test per block |
+| `flow/` | OpenROAD flow settings shared by every block (`common.mk`) and per block (`flow/<block>/config.mk`), with each block's timing constraints (`flow/<block>/constraint.sdc`), for `make pnr` |
 | `tests/tb/sim.vlt` | simulation-only Verilator control file: what cocotb may read and write |
 | `tests/coverage_exclusions.txt` | every coverage exclusion with its reason |
 | `tests/known_failures.txt` | failing tests that do not fail `make test`, each with its reason (none today) |
