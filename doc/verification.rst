@@ -1274,7 +1274,7 @@ today that file lists none.
    * - the lockstep pair's layout (``make pnr BLOCK=seq_lockstep``) has no
        finished figures: the first run was stopped in detailed route, the
        second was still in detailed route when this commit was made
-       (19 violations left after its sixth detailed-route iteration); its best figures are those of global route (setup slack
+       (19 violations left after five detailed-route iterations); its best figures are those of global route (setup slack
        +3.773 ns on ``clk``) and of placement (15,218 and 15,504 cells in the
        two copies)
      - about 31,000 cells at two corners take more than an hour of detailed
