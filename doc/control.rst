@@ -23,7 +23,8 @@ core sets IFn at the clock edge after the synchronized level first reads 1::
    sync output   __________________/~~~~~~~~~~~~~~~~~~~~~    high after e2
    IFn           __________________________/~~~~~~~~~~~~~    set at e3
 
-* An IF set by hardware is never lost to a write of INTCON. The IF bits
+* An IF set by hardware in the slot of an INTCON write is never lost to that
+  write. The IF bits
   written at the edge ending Q4 are ORed with every hardware set of the slot:
   the sets at the edges from the boundary that starts the slot's Q1 up to and
   including the edge of the write. A set at a boundary is therefore kept
@@ -31,7 +32,9 @@ core sets IFn at the clock edge after the synchronized level first reads 1::
   A flag may so stay set against a BCF or CLRF in the same slot; the ISR then
   sees it again (a real edge), which is safe, where losing it would not be.
   For a slot started by RUN or STEP, the edge that ends the request clock
-  plays the boundary's part: a set there, or while halted, is kept.
+  plays the boundary's part: a set there, or while halted, is kept. A
+  REG_WRITE of INTCON replaces IF; only a set at the edge of the write is
+  ORed in.
 * Edges keep setting IF while the core is halted, stepping or faulted.
 * The synchronizer resets to 0: a pin held high through a block reset sets
   its IF once after reset. A core reset (RESET_CORE) clears INTCON and does

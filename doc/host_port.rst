@@ -18,7 +18,8 @@ Baud generator
 ==============
 
 ``baud_gen`` raises ``tick`` for one clock every ``BAUD_DIV`` clocks, free
-running from reset; receiver, transmitter and the timers of ``frame_rx`` share
+running from reset: ``tick`` is high in clocks k x ``BAUD_DIV`` after ``rst``
+falls (k >= 1). Receiver, transmitter and the timers of ``frame_rx`` share
 it. One bit time is 16 ticks (``OversampleRate``). At ``BAUD_DIV`` = 20 and
 36.864 MHz: tick every 542.5 ns, bit 8.68 us, 115200 baud.
 
@@ -91,7 +92,8 @@ overrun         a character or error completes       the waiting beat stays; the
   re-arm.
 * Out of reset the receiver needs a high-to-low transition: a reset in the
   middle of a character makes at most one garbled byte or line error, and the
-  receiver is back in step at the next idle-to-start edge.
+  receiver is back in step at the next idle-to-start edge. ``uart_rxd`` must
+  be high for the first ``BAUD_DIV`` clocks after ``rst`` falls.
 * ``frame_rx`` takes every beat in the clock it is offered, so overrun does
   not occur inside the block; the flag exists for the unit and its tests.
 
@@ -101,6 +103,7 @@ Transmitter (uart_tx)
 8N1 from ``byte_stream_if``: start bit, 8 data bits LSB first, stop bit, each
 16 ticks, starting at a tick. A byte waiting at the end of a stop bit starts
 at once (no idle between characters). The line is 1 in reset and when idle.
+``uart_txd`` is a flop loaded at the edge that ends a tick clock.
 
 Frame format
 ============
@@ -239,7 +242,9 @@ listed (any other LEN is ``NakBadLength``).
 
 Timing: HALT is decoded in the clock of ``cmd_if.valid`` and ``halt_req``
 follows in the next clock. Every other command has its arguments checked in
-the clock after ``cmd_if.valid`` and acts from the clock after that.
+the 1st clock after ``cmd_if.valid`` and the core state in the 2nd, and acts
+from the 3rd: ``run_req``, ``step_req``, ``reset_req`` and the MMIO write
+strobe are high in the 3rd clock, so a RUN's first Q1 comes in the 4th.
 PROG_WRITE drives one word a clock, strobes back to back (`Host load
 (PROG_WRITE)`_); it reads the words from the frame receiver's payload buffer,
 which it holds meanwhile (`Payload ownership`_).

@@ -160,7 +160,8 @@ register   width    role                                                        
 W          8        working register                                            0
 BANK       5        MOVLB target: RAM bank 0..15 or SFR file (16..31)           0
 FSR        8        INDF pointer (also SFR 21)                                  0
-PC         11       address of the next instruction to execute                  0x000
+PC         11       address of the next instruction to execute; while a         0x000
+                    squashed slot runs, the skipped word's address
 SP         4        stack entries in use, 0..8                                  0
 stack      8 x 11   return addresses; entry i is written by the push at SP = i  0x000
 IntReg     11       return address of the interrupt in service                  0
