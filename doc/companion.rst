@@ -70,6 +70,12 @@ Protocol
   slaves' read data.
 * Each register's table says whether a read has a side effect; registers
   without that note have none.
+* A read takes one period P of ``clk`` in all, split between the two sides
+  by each block's constraints (``flow/<block>/constraint.sdc``): the master
+  drives ``addr``, ``wdata`` and the strobes from its flops by 0.25 P after
+  the edge, and leaves 0.25 P for ``rdata`` into its flops; the slave has
+  0.5 P from ``addr`` and ``read`` to ``rdata`` (its port inputs arrive at
+  0.25 P, its ``rdata`` is due at 0.75 P).
 
 Timing, one column per clock (``write`` to register A1, then ``read`` of A2,
 then ``read`` of A1)::
@@ -133,12 +139,13 @@ cdc_handshake
 
 ::
 
-   src_clk domain                                  dst_clk domain
-   src_valid --+                                   
-   src_data ---+--> data_q ======================> dst_data (= data_q)
-               +--> req_q ---> sync_2ff (dst) ---> req_sync --+--> ack_q
-                                                              +--> dst_valid =
-   src_busy <-- req_q | ack_sync <--- sync_2ff (src) <--- ack_q     req_sync & ~ack_q
+   src_clk domain                                       dst_clk domain
+   src_valid --+
+   src_data ---+--> data_q ===========================> dst_data (= data_q)
+               +--> req_q --[& ~src_rst]--> sync_2ff (dst) --> req_sync --+--> ack_q
+                                                                          +--> dst_valid =
+   src_busy <-- req_q | ack_sync <-- sync_2ff (src) <--[& ~dst_rst]-- ack_q     req_sync & ~ack_q
+                                                                                & ~dst_rst
 
 * Source: ``src_valid`` in a clock with ``src_busy`` = 0 loads ``data_q``
   and raises ``req_q`` at the edge that ends that clock. ``src_valid`` while
@@ -155,17 +162,32 @@ cdc_handshake
   stage goes metastable and resolves to 0). ``src_busy`` lasts at most
   6 destination + 5 source clock periods (8 + 7 with metastability at each of
   the four synchronizer stages).
-* Reset: ``src_rst`` clears ``req_q`` and ``data_q``; ``dst_rst`` clears
-  ``ack_q``; each ``sync_2ff`` is reset in its own domain. A block resets
-  both sides whenever either domain is reset (see the watchdog's reset
-  table), so that a request cut short by a reset is flushed from the
-  synchronizer and cannot be delivered later with changing data: a transfer
-  in flight at such a reset is delivered once, whole, or not at all.
+* Reset: ``src_rst`` and ``dst_rst`` each come from a ``reset_sync`` (asserted
+  at once, released at the 2nd edge of its clock after the pin rises), both
+  driven by one pin term, so that a block resets both sides whenever either
+  domain is reset (see the watchdog's reset table). No minimum reset width
+  and no order of the two releases is needed:
+
+  - while ``src_rst`` is 1 the destination sees no request, and while
+    ``dst_rst`` is 1 the source sees no acknowledge and ``dst_valid`` is 0,
+    from the moment the reset asserts, before any clock edge;
+  - ``req_q``, ``ack_q`` and each ``sync_2ff`` clear at their own clock's
+    edges in reset, so each half is flushed before its side leaves reset;
+  - ``data_q`` has no reset: it changes only at a load, so never under a
+    request that the destination may still sample.
+
+  A transfer in flight at a reset is so delivered once, whole, or not at
+  all; a request from before a reset is never delivered after it. Until the
+  first load ``dst_data`` is undefined; the user reads it only with
+  ``dst_valid``.
 
 ``cdc_handshake_checker`` (bound to every instance) asserts the four-phase
-order in both clocks. SymbiYosys proves, with two free clocks
-(``formal/lib``), that every load is delivered exactly once and that the
-source cannot load while the destination may still sample the word.
+order in both clocks and the reset rules above. SymbiYosys proves, with two
+free clocks and a reset pin that falls and rises at any time, each side
+through its own ``reset_sync`` (``formal/lib``), that every load is
+delivered at most once, whole, and exactly once when no reset comes between
+load and delivery, and that the source cannot load while the destination
+may still sample the word.
 
 Known issues
 ============
