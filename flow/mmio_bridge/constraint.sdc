@@ -3,13 +3,25 @@ current_design mmio_bridge
 
 set clk_period 27.127
 set io_fraction 0.25
+# The register port's same-clock read is one period in all: the bridge's side
+# is 0.25 P out to the targets and 0.25 P back from their read data, the
+# targets' 0.5 P from addr and read to rdata (each target's constraints).
+set target_fraction 0.75
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Every synchronous port gets a quarter of the period outside the block: the
-# sequencer's MMIO and field-port pins and the targets' register ports.
-set_input_delay [expr {$clk_period * $io_fraction}] -clock clk [all_inputs -no_clocks]
-set_output_delay [expr {$clk_period * $io_fraction}] -clock clk [all_outputs]
+# The sequencer's MMIO and field-port pins get a quarter of the period
+# outside the block.
+set_input_delay [expr {$clk_period * $io_fraction}] -clock clk \
+  [get_ports {rst_n mmio_value[*] mmio_write_event[*] field_wr_lost}]
+set_output_delay [expr {$clk_period * $io_fraction}] -clock clk \
+  [get_ports {field_wr_addr[*] field_wr_data[*] field_wr_strobe bridge_busy status_lost}]
+
+# The register-port side: the targets and their read mux use the rest of the
+# period (the register port's timing budget in the specification).
+set_output_delay [expr {$clk_period * $target_fraction}] -clock clk \
+  [get_ports {tgt_addr[*] tgt_wdata[*] tgt_write[*] tgt_read[*]}]
+set_input_delay [expr {$clk_period * $target_fraction}] -clock clk [get_ports {tgt_rdata[*]}]
 
 # rst_n is asynchronous: it enters only through reset_sync, so no timing
 # relation to clk exists to check at its first stage; its input delay is unused.
