@@ -24,7 +24,6 @@ interface core_ctrl_if;
   logic fetch_capture;  // Q2 running: load the instruction register
   logic exec_capture;  // Q3 running: operand read and captured
   logic ram_read_phase;  // Q3 running: the core owns the RAM read
-  logic slot_active;  // Q1..Q3 running: its edge is inside a slot
   logic boundary;  // Q4 running: its edge is a boundary
   logic commit;  // boundary without a fault: writes apply
   logic halt_at_boundary;  // commit, and the core halts here
@@ -62,7 +61,6 @@ interface core_ctrl_if;
       output fetch_capture,
       output exec_capture,
       output ram_read_phase,
-      output slot_active,
       output boundary,
       output commit,
       output halt_at_boundary,
@@ -122,7 +120,7 @@ interface core_ctrl_if;
       output breakpoint_hit
   );
   modport irq(
-      input slot_active,
+      input boundary,
       input commit,
       input irq_take,
       input core_reset,

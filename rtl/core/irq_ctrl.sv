@@ -16,8 +16,8 @@ module irq_ctrl
   logic [IrqCount-1:0] irq_prev_q;
   logic [IrqCount-1:0] enable_q;  // IE3..IE0
   logic [IrqCount-1:0] flag_q;  // IF3..IF0
-  // IF bits set by hardware in this slot so far: at the edge that started its
-  // Q1 and at the edges ending Q1..Q3
+  // IF bits set by hardware since the slot began: at and after the last
+  // boundary, host INTCON write or core reset (see the record's process)
   logic [IrqCount-1:0] set_in_slot_q;
   logic                int_en_q;
 
@@ -30,9 +30,8 @@ module irq_ctrl
   logic                int_en_after;
 
   assign irq_rise           = irq & ~irq_prev_q;
-  // A flag set by hardware at any edge of the slot, from the one that started
-  // its Q1 to the write edge ending Q4, survives the instruction's own INTCON
-  // write, whether or not it read INTCON.
+  // A flag set by hardware in the slot record or at the write edge ending Q4
+  // survives the instruction's own INTCON write, whether or not it read INTCON.
   assign flag_protected     = set_in_slot_q | irq_rise;
   assign write_intcon       = ctrl.commit & wb.write_intcon;
   assign debug_write_intcon = ctrl.reg_write_en & (ctrl.reg_index == DbgRegIntcon);
@@ -46,18 +45,19 @@ module irq_ctrl
     end
   end
 
-  // The slot record accumulates inside a slot. At a boundary, and in every
-  // clock while halted, it restarts with the set made at that edge, since the
-  // edge may start the next slot's Q1 (a boundary where the core runs on, or
-  // the end of the clock of a RUN or STEP request). A core reset clears
-  // INTCON and the record; an edge in its clock is lost.
+  // The slot record restarts with the set made at that edge at a boundary
+  // (the edge may start the next slot's Q1) and at a host INTCON write (which
+  // replaces IF). Otherwise it accumulates, halted clocks included, so that a
+  // slot started by RUN or STEP keeps the sets made while halted and at the
+  // edge ending the request clock. A core reset clears INTCON and the record;
+  // an edge in its clock is lost.
   always_ff @(posedge clk) begin
     if (rst || ctrl.core_reset) begin
       set_in_slot_q <= '0;
-    end else if (ctrl.slot_active) begin
-      set_in_slot_q <= set_in_slot_q | irq_rise;
-    end else begin
+    end else if (ctrl.boundary || debug_write_intcon) begin
       set_in_slot_q <= irq_rise;
+    end else begin
+      set_in_slot_q <= set_in_slot_q | irq_rise;
     end
   end
 

@@ -203,7 +203,6 @@ module run_ctrl
   assign ctrl.fetch_capture    = running_q & phase_q2 & !ctrl.reset_req;
   assign ctrl.exec_capture     = running_q & phase_q3 & !ctrl.reset_req;
   assign ctrl.ram_read_phase   = running_q & phase_q3;
-  assign ctrl.slot_active      = running_q & !phase_q4 & !ctrl.reset_req;
   assign ctrl.boundary         = boundary;
   assign ctrl.commit           = commit;
   assign ctrl.halt_at_boundary = halt_at_boundary;

@@ -113,6 +113,7 @@ bind irq_ctrl irq_ctrl_checker u_irq_ctrl_checker (
     .rst               (rst),
     .irq               (irq),
     .core_reset        (ctrl.core_reset),
+    .boundary          (ctrl.boundary),
     .commit            (ctrl.commit),
     .irq_take          (ctrl.irq_take),
     .irq_due           (ctrl.irq_due),

@@ -1,6 +1,7 @@
-// irq_ctrl_checker: an IF bit set by hardware is never lost (not even to a
-// same-instruction INTCON write), IF falls only by a write or a reset,
-// INT_EN falls only at an entry, and an entry is taken only when due.
+// irq_ctrl_checker: an IF bit set by hardware is never lost (not even to the
+// INTCON write of its slot, halted clocks before a RUN or STEP included), IF
+// falls only by a write or a reset, INT_EN falls only at an entry, and an
+// entry is taken only when due.
 module irq_ctrl_checker
   import overseer_pkg::*;
 (
@@ -8,6 +9,7 @@ module irq_ctrl_checker
     input logic                rst,
     input logic [IrqCount-1:0] irq,
     input logic                core_reset,
+    input logic                boundary,
     input logic                commit,
     input logic                irq_take,
     input logic                irq_due,
@@ -20,10 +22,6 @@ module irq_ctrl_checker
     input logic                int_en
 );
 
-  // Edges before the write edge that belong to the slot: the one that starts
-  // Q1 and the ones ending Q1..Q3 (a slot takes four clocks, see seq_core_checker).
-  localparam int unsigned SlotEdgesBeforeWrite = 4;
-
   // Random initial state: a clock edge can come before the reset has reached
   // the flops, so checking starts once the reset has been seen at a clock edge.
   bit   armed;
@@ -35,30 +33,32 @@ module irq_ctrl_checker
   end
   assign checks_off = rst || !armed;
 
-  // The checker's own edge detector and a record of the rises at the last four
-  // edges, kept apart from the unit's slot record: in the Q4 clock of a write
-  // they are the rises since the boundary that started the slot.
+  // The checker's own edge detector and its own record of the rises since the
+  // last boundary edge or host INTCON write edge (that edge's rise included)
+  // or since the core reset (exclusive), halted clocks included, kept apart
+  // from the unit's slot record: in the clock of a slot's INTCON write it holds
+  // the rises before the write edge that the write must keep.
   logic [IrqCount-1:0] irq_seen_q;
-  logic [SlotEdgesBeforeWrite-1:0][IrqCount-1:0] rise_history_q;
+  logic [IrqCount-1:0] rises_since_start_q;
   logic [IrqCount-1:0] rise_now;
-  logic [IrqCount-1:0] rises_in_slot;
 
   assign rise_now = irq & ~irq_seen_q;
 
   always @(posedge clk) begin
     if (rst) begin
-      irq_seen_q     <= '0;
-      rise_history_q <= '0;
+      irq_seen_q <= '0;
     end else begin
-      irq_seen_q     <= irq;
-      rise_history_q <= {rise_history_q[SlotEdgesBeforeWrite-2:0], rise_now};
+      irq_seen_q <= irq;
     end
   end
 
-  always_comb begin
-    rises_in_slot = rise_now;
-    for (int edge_index = 0; edge_index < SlotEdgesBeforeWrite; edge_index++) begin
-      rises_in_slot = rises_in_slot | rise_history_q[edge_index];
+  always @(posedge clk) begin
+    if (rst || core_reset) begin
+      rises_since_start_q <= '0;
+    end else if (boundary || debug_write_intcon) begin
+      rises_since_start_q <= rise_now;
+    end else begin
+      rises_since_start_q <= rises_since_start_q | rise_now;
     end
   end
 
@@ -72,11 +72,11 @@ module irq_ctrl_checker
 
   a_write_keeps_hardware_set :
   assert property (@(posedge clk) disable iff (checks_off) write_intcon && !core_reset |=> (flag == $past(
-      write_flags | rises_in_slot
+      write_flags | rises_since_start_q | rise_now
   )))
   else
     $error(
-        "irq_ctrl: IF after an INTCON write is not the written value ORed with the sets of the slot"
+        "irq_ctrl: IF after an INTCON write is not the written value ORed with the sets since the slot began"
     );
 
   a_debug_write_keeps_hardware_set :
