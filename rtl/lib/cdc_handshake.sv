@@ -1,7 +1,7 @@
 // cdc_handshake: a word from one clock domain to another with a four-phase
 // request/acknowledge handshake; the only place this structure is written.
-// The data register is held while busy, so it is stable whenever the
-// destination samples it on the synchronized request.
+// The data register changes only at a load, so it is stable whenever the
+// destination samples it on the synchronized request, resets included.
 module cdc_handshake #(
     parameter int unsigned WIDTH = 1
 ) (
@@ -13,14 +13,31 @@ module cdc_handshake #(
     input  logic             dst_clk,
     input  logic             dst_rst,
     output logic             dst_valid,  // one destination clock per transfer
-    output logic [WIDTH-1:0] dst_data
+    output logic [WIDTH-1:0] dst_data    // undefined until the first load
 );
 
   logic             req_q;
   logic [WIDTH-1:0] data_q;
   logic             ack_q;
+  logic             req_to_dst;
+  logic             ack_to_src;
   logic             req_sync;
   logic             ack_sync;
+
+  // Each side's reset masks what the other side sees of it from the moment
+  // it asserts, before any clock edge, so the two halves are flushed in any
+  // order and at any reset width. Both resets come from a reset_sync, so
+  // each gate is an AND of two flop outputs: the reset rises asynchronously
+  // and can only force the crossing signal low; it falls at an edge of its
+  // own clock at which the flop it gates has been held at 0 by that same
+  // reset since the edge before (reset_sync releases at the 2nd edge after
+  // the pin rises, the 1st clears the flop), so the release never changes
+  // the gated signal. The one pulse the gate can pass is a runt when the
+  // reset asserts at the very edge at which the flop rises: the far side is
+  // reset by the same pin term at the same moment and ignores what its
+  // synchronizer holds until it has flushed it at its own edges.
+  assign req_to_dst = req_q && !src_rst;
+  assign ack_to_src = ack_q && !dst_rst;
 
   sync_2ff #(
       .WIDTH      (1),
@@ -28,7 +45,7 @@ module cdc_handshake #(
   ) u_req_sync (
       .clk     (dst_clk),
       .rst     (dst_rst),
-      .async_in(req_q),
+      .async_in(req_to_dst),
       .sync_out(req_sync)
   );
 
@@ -38,7 +55,7 @@ module cdc_handshake #(
   ) u_ack_sync (
       .clk     (src_clk),
       .rst     (src_rst),
-      .async_in(ack_q),
+      .async_in(ack_to_src),
       .sync_out(ack_sync)
   );
 
@@ -46,13 +63,20 @@ module cdc_handshake #(
 
   always_ff @(posedge src_clk) begin
     if (src_rst) begin
-      req_q  <= 1'b0;
-      data_q <= '0;
+      req_q <= 1'b0;
     end else if (src_valid && !src_busy) begin
-      req_q  <= 1'b1;
-      data_q <= src_data;
+      req_q <= 1'b1;
     end else if (req_q && ack_sync) begin
       req_q <= 1'b0;
+    end
+  end
+
+  // Data without reset: a reset that cleared it could change the word under
+  // a request the destination has already synchronized. It loads only while
+  // the source is out of reset and idle, when no request is in flight.
+  always_ff @(posedge src_clk) begin
+    if (!src_rst && src_valid && !src_busy) begin
+      data_q <= src_data;
     end
   end
 
@@ -64,7 +88,10 @@ module cdc_handshake #(
     end
   end
 
-  assign dst_valid = req_sync && !ack_q;
+  // Gated by the reset itself, not only by the flops it clears: those clear
+  // only at the next dst_clk edge, the very edge at which a user that this
+  // reset does not reach would take the word.
+  assign dst_valid = req_sync && !ack_q && !dst_rst;
   assign dst_data  = data_q;
 
 endmodule

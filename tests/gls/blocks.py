@@ -46,7 +46,11 @@ BLOCKS = {
         python_paths=["tests/wdt"], clock="overseer_wdt.clk",
         released="overseer_wdt.rst_n === 1'b1 && overseer_wdt.wdt_rst_n === 1'b1",
         # wdt_clk runs at about 1.3 clk periods: 12 clk clocks cover its reset release.
-        flop_clocks=12),
+        flop_clocks=12,
+        # The crossings' data registers have no reset and are read only with their valid.
+        # The snapshot's loads at the 3rd wdt_clk edge after the release, within the probe's
+        # clocks; the event word's only at the first start or service.
+        unreset=r"\.u_event_cdc\.data_q"),
     "safe_out": dict(
         top="overseer_safe_out", toplevel="overseer_safe_out", root="overseer_safe_out",
         test="test_gls_safe_out", python_paths=["tests/safe_out"],
