@@ -1,6 +1,7 @@
 """Unit benches of overseer_wdt on its flat top, each on its own fixed seed: directed
 tests of the register port, every trip cause, the window edges, lock, freeze and resets;
-the clock-ratio and random-configuration sweeps; and the clock monitor's tests."""
+the clock-ratio and random-configuration sweeps; the clock monitor's tests; and resets
+that cut a crossing's transfer short."""
 
 WDT_LISTS = ["rtl/wdt/wdt.f", "rtl/wdt/check.f"]
 
@@ -11,4 +12,6 @@ BENCHES = [
          file_lists=WDT_LISTS, seed=6102, timeout_s=300),
     dict(name="wdt_clock_monitor", toplevel="overseer_wdt", test_module="test_wdt_clock",
          file_lists=WDT_LISTS, seed=6103, timeout_s=300),
+    dict(name="wdt_reset", toplevel="overseer_wdt", test_module="test_wdt_reset",
+         file_lists=WDT_LISTS, seed=6104, timeout_s=300),
 ]

@@ -1,0 +1,402 @@
+"""overseer_wdt: resets that cut a crossing's transfer short (Windowed watchdog, Resets;
+Companion blocks, cdc_handshake): a transfer in flight at a reset of either domain is
+delivered once, whole, or not at all, and a request or snapshot from before a reset is
+never delivered after it.
+
+* start_cut_by_rst_n: rst_n alone, held long, at offsets across the start event's
+  crossing; the start is dropped or delivered with the configuration it carries.
+* trip_then_both_resets: a bad-key trip, then both reset pins low together for one or two
+  clk clocks (less than a wdt_clk period); nothing from before the reset trips the block
+  again.
+* service_cut_by_short_rst_n: a service, then a rst_n pulse shorter than a clk period with
+  a fast wdt_clk; the service restarts the window at most once.
+
+Where the specification lets a transfer be dropped or delivered, the bench runs one model
+of each outcome (the bench's model delivers it; a copy has it removed) and accepts exactly
+the outcomes that one of them predicts, at the pins and in the registers. Clocks keep the
+bench's convention (clk edges on even, wdt_clk edges on odd picoseconds); reset pins
+change on an even picosecond that is no clk rising edge, so that no pin edge ever shares a
+time with a clock's rising edge."""
+
+import copy
+import math
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+
+from model import wdt_model as wm
+from model.reg_port import PortSample, RegisterMap, check_clock
+from wdt_env import CLK_PERIOD, now_ps
+from wdt_scenarios import fresh, min_prescale, wait_edge
+
+# Case a: wdt_clk 2.5 to 4.5 times slower than clk; PRESCALE 3, CLOSED 2, OPEN 30.
+START_RATIOS = (2.6, 2.9, 3.3, 3.6, 3.9, 4.4)
+START_CONFIG = wm.Config(prescale=3, closed=2, open=30)
+# Case b: wdt_clk 5 to 7 times slower than clk; PRESCALE 3, OPEN 200; reset delays after
+# the bad key 0..200 clocks in steps of 5 (a random clock inside each step), 1 or 2 clocks
+# low.
+TRIP_RATIOS = (5.2, 5.7, 6.1, 6.6, 6.9)
+TRIP_DELAY_STEP = 5
+TRIP_DELAY_MAX = 200
+TRIP_OBSERVE_WDT_CLOCKS = 40
+TRIP_WIDTHS = (1, 2, 0)  # clocks low; 0: a random time shorter than a clk period
+# Case c: wdt_clk about 7 times faster than clk; C 2, O 4; rst_n pulses starting at half
+# wdt_clk period steps over 8 wdt_clk periods after the second key byte, one shorter than a
+# wdt_clk period and one between a wdt_clk and a clk period.
+SERVICE_RATIOS = (1 / 6.6, 1 / 7.0, 1 / 7.4)
+SERVICE_CLOSED, SERVICE_OPEN = 2, 4
+SERVICE_OFFSET_STEPS = 16
+
+
+# -- outcomes ---------------------------------------------------------------------------------
+def without_event(model, kind, edge):
+    """A copy of the model in which the `kind` event due at wdt_clk edge `edge` is dropped
+    (the register map is rebuilt on the copy: its readers refer to the model)."""
+    dropped = copy.deepcopy(model)
+    dropped.map = RegisterMap(wm.WdtAddrWidth)
+    dropped._registers()
+    events = dropped.pending.get(edge, [])
+    kept = [event for event in events if event[0] != kind]
+    assert len(kept) == len(events) - 1, f"test set-up: no {kind} event due at edge {edge}"
+    dropped.pending[edge] = kept
+    return dropped
+
+
+class Outcomes:
+    """The models of the outcomes still allowed; every check removes those it
+    contradicts, and fails when none is left."""
+
+    def __init__(self, env, models, label):
+        self.env = env
+        self.models = dict(models)
+        self.label = label
+        self.rejected = {}
+
+    def _keep(self, name, error):
+        if error is None:
+            return
+        self.rejected[name] = str(error)
+        del self.models[name]
+
+    def _verdict(self, what):
+        if not self.models:
+            reasons = "; ".join(f"{name}: {reason}" for name, reason in self.rejected.items())
+            raise AssertionError(f"{self.label}: {what} matches no outcome the specification "
+                                 f"allows ({reasons})")
+
+    def reset(self, domains, asserted, released):
+        for model in self.models.values():
+            model.advance(asserted)
+            if "wdt" in domains:
+                model.wdt_reset(asserted, released)
+            if "clk" in domains:
+                model.clk_reset(asserted, released)
+
+    def check_outputs(self):
+        for name, model in list(self.models.items()):
+            self.env.model = model
+            try:
+                self.env.check_outputs()
+                error = None
+            except wm.Ambiguous:
+                raise
+            except AssertionError as failure:
+                error = failure
+            self._keep(name, error)
+        self._verdict("the outputs")
+        self.env.model = next(iter(self.models.values()))
+
+    async def read(self, address):
+        value, end = await raw_read(self.env, address)
+        for name, model in list(self.models.items()):
+            allowed = model.read(address, end - CLK_PERIOD)
+            error = None
+            if value not in allowed:
+                error = (f"read of {address:#x} at {end} ps gave {value:#04x}, outcome "
+                         f"allows {sorted(hex(v) for v in allowed)}")
+            elif address == wm.RegCountLo:
+                model.count_read(value)
+            self._keep(name, error)
+        self._verdict(f"a read of {address:#x}")
+        self.env.model = next(iter(self.models.values()))
+        return value
+
+    async def finish(self):
+        """Settle, then STATUS, CAUSE, COUNT and every output against the outcomes left."""
+        env = self.env
+        await env.settle()
+        status = await self.read(wm.RegStatus)
+        cause = await self.read(wm.RegCause)
+        await self.read(wm.RegCountLo)
+        await self.read(wm.RegCountHi)
+        self.check_outputs()
+        return status, cause, sorted(self.models)
+
+
+async def raw_read(env, address):
+    """One read at the next clock; returns (value, time of the edge ending it)."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    dut.reg_addr.value = address
+    dut.reg_wdata.value = env.rng.randrange(256)
+    dut.reg_write.value = 0
+    dut.reg_read.value = 1
+    await ReadOnly()
+    value = int(dut.reg_rdata.value)
+    await RisingEdge(dut.clk)
+    end = now_ps()
+    await Timer(2, unit="ps")
+    dut.reg_read.value = 0
+    await ReadOnly()
+    check_clock(PortSample(int(dut.reg_addr.value), 0, 0, 0, int(dut.reg_rdata.value)),
+                "clock after a read")
+    return value, end
+
+
+# -- reset pins --------------------------------------------------------------------------------
+def pin_time(env, time):
+    """`time` moved (later, by 2 ps steps) to an even picosecond that is no clk rising
+    edge: wdt_clk edges are odd, so a pin edge there meets neither clock's edge."""
+    time += time % 2
+    while (time - env.clk_first) % CLK_PERIOD == 0:
+        time += 2
+    assert env.model.edge_index_at(time) is None
+    return time
+
+
+async def pulse(env, pins, fall, rise):
+    """The reset pins `pins` low from `fall` to `rise` (ps)."""
+    assert now_ps() < fall < rise, (now_ps(), fall, rise)
+    assert pin_time(env, fall) == fall and pin_time(env, rise) == rise
+    await env.wait_until(fall)
+    for name in pins:
+        getattr(env.dut, name).value = 0
+    await env.wait_until(rise)
+    for name in pins:
+        getattr(env.dut, name).value = 1
+
+
+class Rounds:
+    """A sweep's rounds: each runs on a fresh bench, stopped after it whatever happened; a
+    round that fails is recorded and the sweep goes on, and the test fails at the end
+    with the count and the first messages (a set-up error, Ambiguous, ends it at once)."""
+
+    def __init__(self, name):
+        self.name = name
+        self.count = 0
+        self.failures = []
+        self.env = None
+
+    async def run(self, coroutine):
+        self.count += 1
+        try:
+            await coroutine
+        except wm.Ambiguous:
+            raise
+        except AssertionError as failure:
+            self.failures.append(str(failure).split("\n")[0])
+        finally:
+            env, self.env = self.env, None
+            if env is not None:
+                for task in env.monitors:
+                    task.cancel()
+                for clock in env.clocks:
+                    clock.stop()
+                env.monitors.clear()
+                env.clocks.clear()
+
+    def verdict(self, log):
+        log.info(f"{self.name}: {self.count} rounds, {len(self.failures)} failed")
+        for message in self.failures:
+            log.error(message)
+        assert not self.failures, (
+            f"{self.name}: {len(self.failures)} of {self.count} rounds failed; first: "
+            + " | ".join(self.failures[:3]))
+
+
+def changes_after(env, name, time):
+    return [(when, value) for when, value in env.changes[name] if when > time]
+
+
+def rises(env, name):
+    return [edge for edge, value in env.observed_edges(name) if value]
+
+
+# -- case a ------------------------------------------------------------------------------------
+@cocotb.test()
+async def start_cut_by_rst_n(dut):
+    """rst_n alone, held for 3 wdt_clk periods + 4 clocks, d clocks after the CTRL write
+    that sends the start (d from 0 to past the edge that acts on it), wdt_rst_n high. The
+    start is delivered with P 3, C 2, O 30 (timeout (2 + 30) x 4 wdt_clk clocks after the
+    edge that acts on it) or, if the reset came before that edge, dropped (the watchdog
+    stays disabled). No trip earlier, so never LATE from zero settings."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    rounds = Rounds("start_cut_by_rst_n")
+    kinds = {"in flight": 0, "after delivery": 0}
+    outcomes_seen = {}
+
+    async def one_round(ratio, d, seed):
+        env = rounds.env = await fresh(dut, ratio, seed=seed)
+        for address, value in ((wm.RegPrescale, START_CONFIG.prescale),
+                               (wm.RegClosedLo, START_CONFIG.closed), (wm.RegClosedHi, 0),
+                               (wm.RegOpenLo, START_CONFIG.open), (wm.RegOpenHi, 0)):
+            await env.write(address, value)
+        acting = await env.enable()
+        load = now_ps() - 2
+        fall = pin_time(env, load + CLK_PERIOD // 2 + d * CLK_PERIOD)
+        rise = pin_time(env, fall + (env.wdt_clocks_in_clk(3) + 4) * CLK_PERIOD)
+        label = f"ratio {ratio}, d {d}"
+        models = {"delivered": env.model}
+        in_flight = fall < env.model.edge_time(acting)
+        if in_flight:
+            models["dropped"] = without_event(env.model, "start", acting)
+        kinds["in flight" if in_flight else "after delivery"] += 1
+        outcomes = Outcomes(env, models, label)
+        await pulse(env, ("rst_n",), fall, rise)
+        outcomes.reset(("clk",), fall, rise)
+        earliest = acting + (START_CONFIG.closed + START_CONFIG.open_ticks) * (
+            START_CONFIG.prescale + 1)
+        await wait_edge(env, earliest + wm.ResetPulseCycles + 4)
+        early = [edge for edge in rises(env, "wdt_trip") if edge < earliest]
+        if early:
+            await env.settle()
+            cause = (await raw_read(env, wm.RegCause))[0]
+            raise AssertionError(
+                f"{label}: wdt_trip rose at wdt_clk edge {early[0]}, {early[0] - acting} "
+                f"edges after the start's edge, CAUSE {cause:#04x}; the start's settings "
+                f"allow no trip before {earliest - acting}")
+        status, cause, left = await outcomes.finish()
+        outcomes_seen[" or ".join(left)] = outcomes_seen.get(" or ".join(left), 0) + 1
+        dut._log.info(f"{label}: {'in flight' if in_flight else 'delivered'} at the reset; "
+                      f"STATUS {status:#04x} CAUSE {cause:#04x}; matches {left}")
+
+    for ratio in START_RATIOS:
+        for d in range(math.ceil(3 * ratio) + 3):
+            await rounds.run(one_round(ratio, d, rng.randrange(1 << 16)))
+    dut._log.info(f"start_cut_by_rst_n: {kinds}, outcomes {outcomes_seen}")
+    rounds.verdict(dut._log)
+    assert kinds["in flight"] and kinds["after delivery"], kinds
+
+
+# -- case b ------------------------------------------------------------------------------------
+@cocotb.test()
+async def trip_then_both_resets(dut):
+    """PRESCALE 3, OPEN 200, CTRL.ENABLE; once STATUS.ENABLED = 1 a bad key (0x11) trips it;
+    0 to 200 clocks later rst_n and wdt_rst_n go low together for 1 or 2 clocks. No
+    register access until the end: both domains have been reset, so wdt_trip and trip stay
+    0 from the reset on, and STATUS and CAUSE read 0."""
+    rng = random.Random(cocotb.RANDOM_SEED + 1)
+    rounds = Rounds("trip_then_both_resets")
+    kinds = {"tripped at the reset": 0, "trip copy at the reset": 0, "not yet tripped": 0}
+
+    async def one_round(ratio, delay, width, seed):
+        label = (f"ratio {ratio}, delay {delay}, "
+                 + (f"{width} clocks low" if width else "less than a clock low"))
+        env = rounds.env = await fresh(dut, ratio, seed=seed)
+        await env.write(wm.RegPrescale, 3)
+        await env.write(wm.RegOpenLo, 200)
+        await env.write(wm.RegOpenHi, 0)
+        await env.enable()
+        await env.settle()
+        status = await env.read(wm.RegStatus)
+        assert status >> wm.StatusEnabledBit & 1, f"{label}: not enabled: {status:#x}"
+        await env.write(wm.RegKey, 0x11)
+        load = now_ps() - 2
+        fall = pin_time(env, load + CLK_PERIOD // 2 + delay * CLK_PERIOD)
+        low = width * CLK_PERIOD if width else env.rng.randrange(1000, CLK_PERIOD - 1000)
+        rise = pin_time(env, fall + low)
+        await env.wait_until(fall - 2)
+        wdt_trip_before, trip_before = int(dut.wdt_trip.value), int(dut.trip.value)
+        kinds["tripped at the reset" if wdt_trip_before else "not yet tripped"] += 1
+        kinds["trip copy at the reset"] += trip_before
+        await pulse(env, ("rst_n", "wdt_rst_n"), fall, rise)
+        env.model.advance(fall)
+        env.model.wdt_reset(fall, rise)
+        env.model.clk_reset(fall, rise)
+        await env.wait_until(rise + TRIP_OBSERVE_WDT_CLOCKS * env.wdt_period)
+        for name in ("wdt_trip", "trip"):
+            late = [when for when, value in changes_after(env, name, fall) if value]
+            assert not late, (
+                f"{label}: {name} rose at {late[0]} ps, "
+                f"{(late[0] - rise) / env.wdt_period:.1f} wdt_clk periods after the reset "
+                f"pins rose (both domains were reset)")
+            assert int(getattr(dut, name).value) == 0, f"{label}: {name} is 1"
+        status = await env.read(wm.RegStatus)
+        cause = await env.read(wm.RegCause)
+        assert status == 0 and cause == 0, (
+            f"{label}: after the reset STATUS {status:#04x}, CAUSE {cause:#04x}")
+        env.check_outputs()
+
+    for ratio in TRIP_RATIOS:
+        for base in range(0, TRIP_DELAY_MAX + 1, TRIP_DELAY_STEP):
+            delay = min(TRIP_DELAY_MAX, base + rng.randrange(TRIP_DELAY_STEP))
+            for width in TRIP_WIDTHS:
+                await rounds.run(one_round(ratio, delay, width, rng.randrange(1 << 16)))
+    dut._log.info(f"trip_then_both_resets: {kinds}")
+    rounds.verdict(dut._log)
+    assert kinds["trip copy at the reset"] and kinds["not yet tripped"], kinds
+
+
+# -- case c ------------------------------------------------------------------------------------
+@cocotb.test()
+async def service_cut_by_short_rst_n(dut):
+    """C 2, O 4, wdt_clk about 7 times faster than clk. A service in the middle of the
+    first open-window tick, then rst_n alone low for less than one clk period, starting
+    0 to 8 wdt_clk periods after the second key byte. The service is delivered at most
+    once: the window restarts at the edge that acts on it (or, for a reset before that
+    edge, not at all), so the only trip is LATE at (C + O) x (P + 1) edges after that
+    restart (or after the enable); a second delivery would trip EARLY in the new closed
+    window, a late one would move the timeout."""
+    rng = random.Random(cocotb.RANDOM_SEED + 2)
+    rounds = Rounds("service_cut_by_short_rst_n")
+    kinds = {"in flight": 0, "after delivery": 0}
+    outcomes_seen = {}
+
+    async def one_round(ratio, step, short, seed):
+        env = rounds.env = await fresh(dut, ratio, seed=seed)
+        config = wm.Config(prescale=min_prescale(env), closed=SERVICE_CLOSED,
+                           open=SERVICE_OPEN)
+        await env.configure(config)
+        start = await env.enable()
+        await env.settle()
+        period = env.wdt_period
+        offset = step * period // 2 + env.rng.randrange(period // 2)
+        width = (env.rng.randrange(50, period) if short
+                 else env.rng.randrange(period, CLK_PERIOD - 100))
+        acting = await env.service_at_ticks(start, SERVICE_CLOSED, config.prescale)
+        load = now_ps() - 2
+        fall = pin_time(env, load + offset)
+        rise = pin_time(env, fall + width)
+        assert rise - fall < CLK_PERIOD
+        label = f"ratio 1/{1 / ratio:.1f}, rst_n low {fall - load}..{rise - load} ps"
+        models = {"delivered": env.model}
+        in_flight = fall < env.model.edge_time(acting)
+        if in_flight:
+            models["dropped"] = without_event(env.model, "service", acting)
+        kinds["in flight" if in_flight else "after delivery"] += 1
+        outcomes = Outcomes(env, models, label)
+        await pulse(env, ("rst_n",), fall, rise)
+        outcomes.reset(("clk",), fall, rise)
+        window = (SERVICE_CLOSED + SERVICE_OPEN) * (config.prescale + 1)
+        allowed = {acting + window} | ({start + window} if in_flight else set())
+        await wait_edge(env, max(allowed) + wm.ResetPulseCycles + 4)
+        trips = rises(env, "wdt_trip")
+        if not (len(trips) == 1 and trips[0] in allowed):
+            await env.settle()
+            cause = (await raw_read(env, wm.RegCause))[0]
+            raise AssertionError(
+                f"{label}: wdt_trip rose at wdt_clk edges {trips} (service acted on at "
+                f"{acting}), CAUSE {cause:#04x}; a single delivery allows one trip, LATE at "
+                f"{sorted(allowed)}")
+        _status, cause, left = await outcomes.finish()
+        assert cause == wm.LATE, f"{label}: CAUSE {cause:#04x}, a timeout expected"
+        outcomes_seen[" or ".join(left)] = outcomes_seen.get(" or ".join(left), 0) + 1
+
+    for ratio in SERVICE_RATIOS:
+        for step in range(SERVICE_OFFSET_STEPS):
+            for short in (True, False):
+                await rounds.run(one_round(ratio, step, short, rng.randrange(1 << 16)))
+    dut._log.info(f"service_cut_by_short_rst_n: {kinds}, outcomes {outcomes_seen}")
+    rounds.verdict(dut._log)
+    assert kinds["in flight"] and kinds["after delivery"], kinds
