@@ -1,18 +1,33 @@
-# cdc_handshake between two free clocks: each load delivered exactly once,
-# and no load while the destination may sample (PDR, multiclock).
-# Run from this directory: sby -f cdc_handshake.sby
+# cdc_handshake between two free clocks, each side reset by its own reset_sync
+# from one pin: reset_op lets the pin fall and rise at any time, any number of
+# times; one_reset keeps it high once it has risen; cover reaches deliveries
+# after resets in operation and both orders of release. PDR, multiclock.
+# Run from this directory: sby -f cdc_handshake.sby [task]
+[tasks]
+reset_op
+one_reset
+cover
+
 [options]
-mode prove
+reset_op: mode prove
+one_reset: mode prove
+cover: mode cover
+cover: depth 40
 multiclock on
 
 [engines]
-abc pdr
+reset_op: abc pdr
+one_reset: abc pdr
+cover: smtbmc yices
 
 [script]
-read_slang --top cdc_handshake_formal sync_2ff.sv cdc_handshake.sv cdc_handshake_formal.sv
+reset_op: read_slang --top cdc_handshake_formal reset_sync.sv sync_2ff.sv cdc_handshake.sv cdc_handshake_formal.sv
+one_reset: read_slang -D ONE_RESET --top cdc_handshake_formal reset_sync.sv sync_2ff.sv cdc_handshake.sv cdc_handshake_formal.sv
+cover: read_slang -D COVER --top cdc_handshake_formal reset_sync.sv sync_2ff.sv cdc_handshake.sv cdc_handshake_formal.sv
 prep -top cdc_handshake_formal
 
 [files]
+../../rtl/lib/reset_sync.sv
 ../../rtl/lib/sync_2ff.sv
 ../../rtl/lib/cdc_handshake.sv
 cdc_handshake_formal.sv
