@@ -1,0 +1,415 @@
+"""Unit bench of cdc_handshake with reset in operation, from the specification (Clock-domain
+crossings, cdc_handshake: Source, Destination, Latency and Reset).
+
+The harness resets both sides from one pin, each through its own reset_sync. Every test is
+one pair of clock periods (source to destination from about 1:8 to 8:1, both directions of
+the crossing), with random loads, back to back and sparse, and random reset pulses from 2 ps
+to several periods of the slower clock, at random times (mid-transfer included); in some
+resets one clock stops for a while. The bench records every change of the harness's ports
+and every rising clock edge, and the scoreboard checks the record against the
+specification afterwards:
+
+* a load is a source edge with src_valid = 1, src_busy = 0 and src_rst = 0 just before it;
+  it raises src_busy, and dst_data (= data_q) takes its word at that edge; dst_data changes
+  at no other time (data_q has no reset);
+* a delivery is a destination edge with dst_valid = 1 just before it; it carries the word of
+  the latest load, that load is delivered once, no reset pin fall lies between the load and
+  its delivery, and dst_data holds that word from the load to the delivery;
+* the delivery is at the 3rd (at most the 4th, with metastability) destination edge after
+  the load, counting the edges at which the destination is out of reset; a load with no
+  reset before that edge is delivered, and its src_busy lasts at most 6 destination + 5
+  source periods when both sides were out of reset at the load;
+* dst_valid is never 1 while dst_rst is 1, and src_busy is 0 when the source leaves reset.
+
+Time grid: src_clk edges on multiples of 4 ps, dst_clk edges on multiples of 4 plus 2, the
+reset pin on odd picoseconds, so that no two of them coincide and the simulation (which has
+no metastability) gives the latencies without metastability. Inputs change at src_clk
+falling edges, and src_valid also drops with the reset pin, as a user that is reset with
+the crossing withdraws its request (the specification does not say whether src_valid in a
+source clock in reset is a load, so the bench never presents one)."""
+
+import math
+import os
+import random
+from bisect import bisect_left, bisect_right
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import FallingEdge, RisingEdge, Timer, ValueChange
+
+WIDTH = int(os.environ.get("BENCH_WIDTH", "8"))
+FAST_PERIOD = 3992  # ps, the faster clock; a multiple of 8 (half periods multiples of 4)
+# Slower to faster period ratios; each runs with the source and with the destination slower.
+RATIOS = (7.93, 5.03, 2.97, 2.03, 1.37, 1.09)
+RESETS = 60  # reset pulses a test
+STOP_CHANCE = 0.3  # chance that a reset pulse stops one clock for a while
+SRC_RESIDUE, DST_RESIDUE = 0, 2  # edge times modulo 4
+LATENCY_EDGES = (3, 4)  # destination edges from load to delivery: nominal, metastable
+WATCHED = ("src_valid", "src_data", "src_busy", "src_rst", "dst_valid", "dst_data", "dst_rst")
+
+
+def now_ps():
+    return int(round(get_sim_time("ps")))
+
+
+def period_for(ratio):
+    """A period of about FAST_PERIOD x ratio ps, a multiple of 8."""
+    return 8 * round(FAST_PERIOD * ratio / 8)
+
+
+class Trace:
+    """The value of a signal over time: (time, value) at each change, the last value of a
+    time step."""
+
+    def __init__(self, time, value):
+        self.times = [time]
+        self.values = [value]
+
+    def record(self, time, value):
+        if time == self.times[-1]:
+            self.values[-1] = value
+        elif value != self.values[-1]:
+            self.times.append(time)
+            self.values.append(value)
+
+    def before(self, time):
+        """The value just before `time` (at a clock edge: what the edge samples)."""
+        return self.values[max(0, bisect_left(self.times, time) - 1)]
+
+    def at(self, time):
+        """The value at the end of the time step `time`."""
+        return self.values[max(0, bisect_right(self.times, time) - 1)]
+
+    def changes(self):
+        return list(zip(self.times[1:], self.values[1:]))
+
+
+class Domain:
+    """One clock: started, stopped at a falling edge and restarted on its residue modulo 4."""
+
+    def __init__(self, signal, period, residue):
+        self.signal = signal
+        self.period = period
+        self.residue = residue
+        self.clock = None
+        self.edges = []
+
+    async def start(self):
+        delay = (self.residue - now_ps()) % 4
+        if delay:
+            await Timer(delay, unit="ps")
+        self.clock = Clock(self.signal, self.period, unit="ps", impl="gpi")
+        self.clock.start(start_high=False)
+
+    async def stop(self):
+        await FallingEdge(self.signal)
+        self.clock.stop()
+        self.clock = None
+
+    async def log_edges(self):
+        while True:
+            await RisingEdge(self.signal)
+            self.edges.append(now_ps())
+
+
+class Env:
+    def __init__(self, dut, src_period, dst_period, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.src = Domain(dut.src_clk, src_period, SRC_RESIDUE)
+        self.dst = Domain(dut.dst_clk, dst_period, DST_RESIDUE)
+        self.slow = max(src_period, dst_period)
+        self.fast = min(src_period, dst_period)
+        self.traces = {}
+        self.pin = None
+        self.tasks = []
+        self.stops = {"src": 0, "dst": 0}
+
+    async def _watch(self, name):
+        signal = getattr(self.dut, name)
+        trace = self.traces[name]
+        while True:
+            await ValueChange(signal)
+            trace.record(now_ps(), int(signal.value))
+
+    def set_pin(self, value):
+        assert now_ps() % 2 == 1, "the reset pin moves on odd picoseconds"
+        self.dut.rst_n.value = value
+        if value == 0:
+            self.dut.src_valid.value = 0  # the user's request goes with the reset
+        self.pin.record(now_ps(), value)
+
+    async def to_odd(self):
+        await Timer(1 if now_ps() % 2 == 0 else 2, unit="ps")
+
+    async def start(self):
+        dut = self.dut
+        await Timer(1, unit="ps")
+        if now_ps() % 2 == 0:
+            await Timer(1, unit="ps")
+        dut.rst_n.value = 0
+        dut.src_valid.value = 0
+        dut.src_data.value = 0
+        dut.src_clk.value = 0
+        dut.dst_clk.value = 0
+        await Timer(2, unit="ps")
+        begin = now_ps()
+        self.pin = Trace(begin, 0)
+        for name in WATCHED:
+            self.traces[name] = Trace(begin, int(getattr(dut, name).value))
+            self.tasks.append(cocotb.start_soon(self._watch(name)))
+        self.tasks.append(cocotb.start_soon(self.src.log_edges()))
+        self.tasks.append(cocotb.start_soon(self.dst.log_edges()))
+        await self.src.start()
+        await Timer(4 * self.rng.randrange(self.dst.period // 4), unit="ps")
+        await self.dst.start()
+        await Timer(4 * self.slow, unit="ps")
+        await self.to_odd()
+        self.set_pin(1)
+
+    async def drive(self):
+        """Loads in bursts, back to back or with random gaps; src_data also changes between
+        loads, when it must not be taken."""
+        dut, rng = self.dut, self.rng
+        while True:
+            sparse = rng.random() < 0.5
+            for _ in range(rng.randint(4, 24)):
+                if sparse:
+                    await Timer(rng.randrange(1, 12 * self.slow), unit="ps")
+                while True:
+                    await FallingEdge(dut.src_clk)
+                    if (int(dut.src_busy.value) == 0 and int(dut.src_rst.value) == 0
+                            and int(dut.rst_n.value) == 1):
+                        break
+                    if rng.random() < 0.5:
+                        dut.src_data.value = rng.getrandbits(WIDTH)
+                dut.src_data.value = rng.getrandbits(WIDTH)
+                dut.src_valid.value = 1
+                await FallingEdge(dut.src_clk)
+                dut.src_valid.value = 0
+                if rng.random() < 0.5:
+                    dut.src_data.value = rng.getrandbits(WIDTH)
+
+    async def _stop_clock(self, domain, name):
+        """Stops a clock at its first falling edge in this reset (that side stays in reset
+        while it is stopped) and restarts it up to 8 slower periods later."""
+        await domain.stop()
+        self.stops[name] += 1
+        await Timer(self.rng.randrange(1, 8 * self.slow), unit="ps")
+        await domain.start()
+
+    def pulse_width(self):
+        kind = self.rng.random()
+        if kind < 0.4:  # shorter than either clock
+            return 2 * max(1, int(math.exp(self.rng.uniform(0, math.log(self.fast / 2)))))
+        if kind < 0.6:  # between the two periods
+            return 2 * self.rng.randrange(self.fast // 2, self.slow // 2 + 1)
+        return 2 * self.rng.randrange(self.slow // 2, 3 * self.slow)  # up to 6 slower periods
+
+    async def reset_pulse(self):
+        rng = self.rng
+        if rng.random() < 0.3:  # soon after the last rise, maybe before a side has left reset
+            gap = int(math.exp(rng.uniform(0, math.log(2 * self.slow))))
+        else:
+            gap = rng.randrange(1, 40 * self.slow)
+        await Timer(gap, unit="ps")
+        await self.to_odd()
+        self.set_pin(0)
+        stopper = None
+        if rng.random() < STOP_CHANCE:
+            name = rng.choice(("src", "dst"))
+            stopper = cocotb.start_soon(self._stop_clock(getattr(self, name), name))
+        await Timer(self.pulse_width(), unit="ps")
+        self.set_pin(1)
+        if stopper is not None:
+            await stopper
+
+    def end(self):
+        for task in self.tasks:
+            task.cancel()
+        for domain in (self.src, self.dst):
+            if domain.clock is not None:
+                domain.clock.stop()
+                domain.clock = None
+
+
+class Scoreboard:
+    """The specification's rules, checked on the record of one test."""
+
+    def __init__(self, env):
+        self.env = env
+        self.t = env.traces
+        self.pin = env.pin
+        self.src_edges = env.src.edges
+        self.dst_edges = env.dst.edges
+        self.falls = [time for time, value in self.pin.changes() if value == 0]
+        self.violations = {}
+        self.figures = {}
+
+    def fail(self, rule, message):
+        self.violations.setdefault(rule, []).append(message)
+
+    def count(self, name, amount=1):
+        self.figures[name] = self.figures.get(name, 0) + amount
+
+    def fall_between(self, start, stop):
+        """A reset pin fall in (start, stop]."""
+        return bisect_right(self.falls, stop) > bisect_right(self.falls, start)
+
+    def run(self):
+        t = self.t
+        src_period, dst_period = self.env.src.period, self.env.dst.period
+        # Loads.
+        loads = []
+        for edge in self.src_edges:
+            if (t["src_valid"].before(edge) and not t["src_busy"].before(edge)
+                    and not t["src_rst"].before(edge)):
+                loads.append((edge, t["src_data"].before(edge)))
+        load_times = [time for time, _ in loads]
+        load_words = dict(loads)
+        self.count("loads", len(loads))
+        for edge, word in loads:
+            if t["src_busy"].at(edge) != 1:
+                self.fail("load raises src_busy", f"load at {edge} ps: src_busy stays 0")
+            if t["dst_data"].at(edge) != word:
+                self.fail("load takes the word",
+                          f"load of {word:#x} at {edge} ps: dst_data {t['dst_data'].at(edge):#x}")
+        # data_q (dst_data) changes only at a load, to its word.
+        for time, value in t["dst_data"].changes():
+            if time not in load_words:
+                self.fail("dst_data changes only at a load",
+                          f"dst_data became {value:#x} at {time} ps, no load at that time "
+                          f"(pin {'low' if not self.pin.at(time) else 'high'}, src_rst "
+                          f"{t['src_rst'].at(time)}, dst_rst {t['dst_rst'].at(time)})")
+        # dst_valid is 0 while dst_rst is 1, at every moment.
+        moments = sorted(set(t["dst_valid"].times) | set(t["dst_rst"].times))
+        for time in moments:
+            if t["dst_valid"].at(time) and t["dst_rst"].at(time):
+                self.fail("no dst_valid in destination reset", f"at {time} ps")
+        # The source leaves reset idle.
+        for edge in self.src_edges:
+            if t["src_rst"].before(edge) and not t["src_rst"].at(edge):
+                if t["src_busy"].at(edge):
+                    self.fail("source leaves reset idle", f"src_busy 1 after release at {edge} ps")
+        # Deliveries.
+        active = [edge for edge in self.dst_edges if not t["dst_rst"].before(edge)]
+        delivered = {}
+        latencies = {}
+        for edge in self.dst_edges:
+            if not t["dst_valid"].before(edge):
+                continue
+            word = t["dst_data"].before(edge)
+            if t["dst_rst"].before(edge):
+                continue  # reported above
+            self.count("deliveries")
+            index = bisect_left(load_times, edge) - 1
+            if index < 0:
+                self.fail("delivery of a load", f"dst_valid at {edge} ps with no load before it")
+                continue
+            load, loaded = loads[index]
+            what = f"delivery of {word:#x} at {edge} ps, latest load {loaded:#x} at {load} ps"
+            if self.fall_between(load, edge):
+                self.fail("no delivery after a reset of a load before it", what)
+            if load in delivered:
+                self.fail("a load delivered once",
+                          f"{what}, delivered already at {delivered[load]} ps")
+            else:
+                delivered[load] = edge
+            if word != loaded:
+                self.fail("delivery carries the latest load's word", what)
+            since = t["dst_data"].times
+            if bisect_right(since, edge) > bisect_right(since, load):
+                self.fail("dst_data stable from load to delivery", what)
+            edges = bisect_right(active, edge) - bisect_right(active, load)
+            latencies[edges] = latencies.get(edges, 0) + 1
+            if edges not in LATENCY_EDGES and not self.fall_between(load, edge):
+                self.fail("delivery latency", f"{what}: at destination edge {edges}")
+        self.figures["latency edges"] = dict(sorted(latencies.items()))
+        # A load with no reset before its latest delivery edge is delivered, and src_busy ends
+        # within its bound.
+        busy_bound = 6 * dst_period + 5 * src_period
+        for load, word in loads:
+            first = bisect_right(active, load)
+            if first + LATENCY_EDGES[-1] - 1 >= len(active):
+                self.fail("delivery of a load",
+                          f"load at {load} ps: the record ends before its deadline")
+                continue
+            deadline = active[first + LATENCY_EDGES[-1] - 1]
+            if self.fall_between(load, deadline):
+                continue
+            self.count("loads due")
+            if load not in delivered:
+                self.fail("a load with no reset is delivered",
+                          f"load of {word:#x} at {load} ps, not delivered by {deadline} ps")
+            if t["dst_rst"].before(load) or self.fall_between(load, load + busy_bound):
+                continue
+            self.count("busy checked")
+            times = t["src_busy"].times
+            after = bisect_right(times, load)
+            ended = next((times[i] for i in range(after, len(times))
+                          if t["src_busy"].values[i] == 0), None)
+            if ended is None or ended - load > busy_bound:
+                self.fail("src_busy bound", f"load at {load} ps: src_busy until {ended} ps, "
+                                            f"bound {busy_bound} ps")
+        # What the test exercised.
+        for fall in self.falls:
+            self.count("resets")
+            if t["src_busy"].before(fall):
+                self.count("resets mid-transfer")
+            rise = self.pin.times[bisect_right(self.pin.times, fall)] \
+                if bisect_right(self.pin.times, fall) < len(self.pin.times) else None
+            if rise is not None and rise - fall < self.env.fast:
+                self.count("resets shorter than either clock")
+        for load, _ in loads:
+            if t["dst_rst"].before(load):
+                self.count("loads while the destination is in reset")
+        for name, stops in self.env.stops.items():
+            self.figures[f"{name}_clk stops"] = stops
+        return self.violations, self.figures
+
+
+async def run_pair(dut, src_period, dst_period, seed):
+    env = Env(dut, src_period, dst_period, seed)
+    await env.start()
+    driver = cocotb.start_soon(env.drive())
+    for _ in range(RESETS):
+        await env.reset_pulse()
+    await Timer(12 * env.slow, unit="ps")
+    await FallingEdge(dut.src_clk)
+    driver.cancel()
+    dut.src_valid.value = 0
+    await Timer(20 * env.slow, unit="ps")
+    env.end()
+    violations, figures = Scoreboard(env).run()
+    print(f"FIGURE cdc_handshake src {src_period} ps dst {dst_period} ps: {figures}")
+    for rule, messages in violations.items():
+        print(f"VIOLATION {rule}: {len(messages)}, e.g. {messages[:3]}")
+    assert not violations, "; ".join(f"{rule} ({len(messages)}x, first: {messages[0]})"
+                                     for rule, messages in violations.items())
+    # The test exercised what it is for.
+    assert figures.get("resets", 0) == RESETS, figures
+    assert figures.get("resets mid-transfer", 0) >= 10, figures
+    assert figures.get("resets shorter than either clock", 0) >= 5, figures
+    assert figures.get("loads due", 0) >= 50, figures
+    assert figures.get("busy checked", 0) >= 20, figures
+    assert figures["src_clk stops"] + figures["dst_clk stops"] >= 5, figures
+
+
+def _pair_test(name, src_period, dst_period):
+    async def test(dut):
+        await run_pair(dut, src_period, dst_period, seed=src_period * 7 + dst_period)
+
+    test.__name__ = test.__qualname__ = name
+    test.__doc__ = (f"src_clk {src_period} ps, dst_clk {dst_period} ps: random loads and resets, "
+                    "checked against the specification.")
+    return test
+
+
+# One test a clock pair, named by its periods in ps.
+PAIRS = [(FAST_PERIOD, period_for(ratio)) for ratio in RATIOS] + \
+        [(period_for(ratio), FAST_PERIOD) for ratio in RATIOS]
+for _src, _dst in PAIRS:
+    _name = f"reset_in_operation_src{_src}_dst{_dst}"
+    globals()[_name] = cocotb.test(_pair_test(_name, _src, _dst), name=_name, timeout_time=400,
+                                   timeout_unit="us")
