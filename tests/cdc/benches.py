@@ -9,5 +9,5 @@ SOURCES = ["rtl/lib/sync_2ff.sv", "rtl/lib/reset_sync.sv", "rtl/lib/cdc_handshak
 BENCHES = [
     dict(name="cdc_handshake", toplevel="tb_cdc_handshake", test_module="test_cdc_handshake",
          file_lists=CDC_LISTS, sources=SOURCES, parameters={"WIDTH": 8}, seed=7301,
-         timeout_s=180),
+         timeout_s=120),
 ]

@@ -5,7 +5,9 @@ The harness resets both sides from one pin, each through its own reset_sync. Eve
 one pair of clock periods (source to destination from about 1:8 to 8:1, both directions of
 the crossing), with random loads, back to back and sparse, and random reset pulses from 2 ps
 to several periods of the slower clock, at random times (mid-transfer included); in some
-resets one clock stops for a while. The bench records every change of the harness's ports
+resets one clock stops as the pin falls, before its next rising edge (its side keeps the
+state it had before the reset), and mostly starts again only after the pin has risen, so
+that the other side leaves reset first. The bench records every change of the harness's ports
 and every rising clock edge, and the scoreboard checks the record against the
 specification afterwards:
 
@@ -36,13 +38,13 @@ from bisect import bisect_left, bisect_right
 import cocotb
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import FallingEdge, RisingEdge, Timer, ValueChange
+from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer, ValueChange
 
 WIDTH = int(os.environ.get("BENCH_WIDTH", "8"))
 FAST_PERIOD = 3992  # ps, the faster clock; a multiple of 8 (half periods multiples of 4)
 # Slower to faster period ratios; each runs with the source and with the destination slower.
-RATIOS = (7.93, 5.03, 2.97, 2.03, 1.37, 1.09)
-RESETS = 60  # reset pulses a test
+RATIOS = (7.93, 5.03, 3.61, 2.97, 2.03, 1.71, 1.37, 1.09)
+RESETS = 200  # reset pulses a test (a test simulates about 50 us)
 STOP_CHANCE = 0.3  # chance that a reset pulse stops one clock for a while
 SRC_RESIDUE, DST_RESIDUE = 0, 2  # edge times modulo 4
 LATENCY_EDGES = (3, 4)  # destination edges from load to delivery: nominal, metastable
@@ -103,7 +105,10 @@ class Domain:
         self.clock.start(start_high=False)
 
     async def stop(self):
-        await FallingEdge(self.signal)
+        """Stops the clock low, at once or at its next falling edge: no rising edge comes
+        between the call and the stop."""
+        if int(self.signal.value):
+            await FallingEdge(self.signal)
         self.clock.stop()
         self.clock = None
 
@@ -191,11 +196,14 @@ class Env:
                 if rng.random() < 0.5:
                     dut.src_data.value = rng.getrandbits(WIDTH)
 
-    async def _stop_clock(self, domain, name):
-        """Stops a clock at its first falling edge in this reset (that side stays in reset
-        while it is stopped) and restarts it up to 8 slower periods later."""
+    async def _stop_clock(self, domain, name, rise):
+        """Stops a clock as the reset pin falls, before its next rising edge, so that its
+        side keeps the state it had before the reset; restarts it mostly after the pin
+        rises, when the other side may have left reset, up to 8 slower periods later."""
         await domain.stop()
         self.stops[name] += 1
+        if self.rng.random() < 0.8:
+            await rise.wait()
         await Timer(self.rng.randrange(1, 8 * self.slow), unit="ps")
         await domain.start()
 
@@ -217,11 +225,13 @@ class Env:
         await self.to_odd()
         self.set_pin(0)
         stopper = None
+        rise = Event()
         if rng.random() < STOP_CHANCE:
             name = rng.choice(("src", "dst"))
-            stopper = cocotb.start_soon(self._stop_clock(getattr(self, name), name))
+            stopper = cocotb.start_soon(self._stop_clock(getattr(self, name), name, rise))
         await Timer(self.pulse_width(), unit="ps")
         self.set_pin(1)
+        rise.set()
         if stopper is not None:
             await stopper
 
@@ -393,7 +403,7 @@ async def run_pair(dut, src_period, dst_period, seed):
     assert figures.get("resets shorter than either clock", 0) >= 5, figures
     assert figures.get("loads due", 0) >= 50, figures
     assert figures.get("busy checked", 0) >= 20, figures
-    assert figures["src_clk stops"] + figures["dst_clk stops"] >= 5, figures
+    assert figures["src_clk stops"] >= 5 and figures["dst_clk stops"] >= 5, figures
 
 
 def _pair_test(name, src_period, dst_period):
@@ -411,5 +421,5 @@ PAIRS = [(FAST_PERIOD, period_for(ratio)) for ratio in RATIOS] + \
         [(period_for(ratio), FAST_PERIOD) for ratio in RATIOS]
 for _src, _dst in PAIRS:
     _name = f"reset_in_operation_src{_src}_dst{_dst}"
-    globals()[_name] = cocotb.test(_pair_test(_name, _src, _dst), name=_name, timeout_time=400,
+    globals()[_name] = cocotb.test(_pair_test(_name, _src, _dst), name=_name, timeout_time=1000,
                                    timeout_unit="us")
