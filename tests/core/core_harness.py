@@ -340,6 +340,19 @@ class CoreBench:
         await self.wait_clock(clock + 1, offset_ps=CLOCK_PS // 8)
         signal.value = Release()
 
+    async def host_reg_write(self, index, data, clock):
+        """A one-clock reg_write on dbg_if (core halted) of debug register `index` with
+        `data` in model clock `clock`, forced in place of cmd_exec; written at the edge
+        ending that clock."""
+        signals = ((self.dbg.reg_index, index), (self.dbg.reg_wdata, data),
+                   (self.dbg.reg_write, 1))
+        await self.wait_clock(clock, offset_ps=CLOCK_PS // 8)
+        for signal, value in signals:
+            signal.value = Force(value)
+        await self.wait_clock(clock + 1, offset_ps=CLOCK_PS // 8)
+        for signal, _value in signals:
+            signal.value = Release()
+
     # -- observation ----------------------------------------------------------------------------
     def registers(self):
         core = self.core

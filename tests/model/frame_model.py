@@ -195,6 +195,8 @@ class CoreState:
     bank: int = 0
     fsr: int = 0
     intcon: int = 0
+    # IF bits set by hardware while halted, kept against the next slot's INTCON write
+    flags_while_halted: int = 0
     pc: int = ResetVector
     sp: int = 0
     intreg: int = 0
@@ -245,6 +247,15 @@ class BlockModel:
         reset. RAM, program memory and MMIO keep their contents."""
         self.core = CoreState()
         self.halted = True
+
+    def irq_flags_set_while_halted(self, flags):
+        """IF bits (mask of IF3..IF0) set by pin edges while the core is halted, at no
+        edge of a host INTCON write (the frame model keeps no clock): they read as set and
+        the first slot of the next RUN or STEP keeps them against its INTCON write."""
+        if not self.halted:
+            raise AssertionError("irq_flags_set_while_halted: the core is running")
+        self.core.intcon |= flags << IntconIfLsb
+        self.core.flags_while_halted |= flags << IntconIfLsb
 
     # --- state views --------------------------------------------------------
     @property
@@ -328,7 +339,9 @@ class BlockModel:
         elif index == DbgRegFsr:
             core.fsr = data
         elif index == DbgRegIntcon:
+            # Replaces IF: the sets made while halted so far are written away.
             core.intcon = data
+            core.flags_while_halted = 0
         elif index == DbgRegPcl:
             core.pc = (core.pc & 0x700) | data
         elif index == DbgRegPch:
@@ -359,6 +372,7 @@ class BlockModel:
         isa.halt_cause = core.halt_cause
         isa.w, isa.status, isa.bank, isa.fsr = core.w, core.status, core.bank, core.fsr
         isa.intcon, isa.pc, isa.intreg, isa.int_en = core.intcon, core.pc, core.intreg, core.int_en
+        isa.flags_while_halted = core.flags_while_halted
         # Every entry, in use or not: a push writes entry SP, a pop leaves its entry as it
         # is, so an entry above SP holds what was last written to it (the specification's
         # stack). Unknown entries are carried as None; popping one is a model limit.
@@ -379,6 +393,7 @@ class BlockModel:
         self.mmio = list(isa.mmio)
         core.w, core.status, core.bank, core.fsr = isa.w, isa.status, isa.bank, isa.fsr
         core.intcon, core.pc, core.intreg, core.int_en = isa.intcon, isa.pc, isa.intreg, isa.int_en
+        core.flags_while_halted = isa.flags_while_halted
         core.sp = len(isa.stack)
         for entry, address in enumerate(isa.stack_entries):
             if address is not None:

@@ -302,6 +302,10 @@ class IsaModel:
         self.squash_next = False
         # Hardware IF sets, as (first model clock in which IF reads 1, bit mask)
         self.irq_flag_sets = []
+        # IF bits set by hardware while halted (from the halting boundary on, the last host
+        # INTCON write aside): the first slot a RUN or STEP starts keeps them against its
+        # INTCON write, as it keeps the sets of its own slot.
+        self.flags_while_halted = 0
         self.breakpoints = [0] * BREAKPOINT_COUNT
         self.breakpoint_enable = 0
         self.parity_inject = 0
@@ -349,7 +353,19 @@ class IsaModel:
         """Let time pass while halted: IF sets visible by this clock enter INTCON."""
         if not self.halted:
             raise RuntimeError("advance_to while running; use step")
-        self.intcon |= self._take_flag_sets_until(clock)
+        flags = self._take_flag_sets_until(clock)
+        self.intcon |= flags
+        self.flags_while_halted |= flags
+
+    def host_write_intcon(self, value, clock):
+        """REG_WRITE of INTCON in model clock `clock` (written at the edge ending it, core
+        halted): the value replaces IE and IF; only a hardware set at that same edge
+        (visible from clock + 1) is ORed in. Sets written away are gone, and are no longer
+        kept against the next slot's INTCON write; the set at the write's edge is."""
+        self.advance_to(clock)
+        flags_at_write = self._take_flag_sets_until(clock + 1)
+        self.intcon = (value & 0xFF) | flags_at_write
+        self.flags_while_halted = flags_at_write
 
     # -- interrupt flag timing -----------------------------------------------------------------
     def add_irq_edge(self, pin, pin_rise_clock):
@@ -437,12 +453,16 @@ class IsaModel:
             mnemonic, operands = decode(word)
         context = {
             "write": None,
+            # Sets while halted, kept by the INTCON write of the first slot after a RUN or
+            # STEP (the edge ending the request clock plays the boundary's part).
+            "flags_while_halted": self.flags_while_halted,
             "mmio_reads": result.mmio_reads,
             # The operand is read in Q3: flags set from the edge starting Q1 to the edge
             # ending Q2 are seen.
             "flags_before_read": self._flag_sets_between(first_clock, first_clock + 2),
         }
         self.clock = first_clock + 4
+        self.flags_while_halted = 0
         try:
             outcome = self._execute(mnemonic, operands, context)
         except FaultTaken as fault:
@@ -569,7 +589,8 @@ class IsaModel:
         """Apply the instruction's writes at the edge ending Q4, then the boundary decision."""
         # The IF bits of an INTCON write are ORed with every hardware set of the slot: the
         # edges from the one that starts Q1 (visible in Q1) up to the write's own edge ending
-        # Q4 (visible from the next Q1). The decision sees IF as it is during Q4.
+        # Q4 (visible from the next Q1). The decision sees IF as it is during Q4. In the first
+        # slot after a RUN or STEP, the sets made while halted count as sets of the slot.
         flags_in_slot = self._flag_sets_between(first_clock, first_clock + 4)
         flags_by_q4 = self._flag_sets_between(first_clock, first_clock + 3)
         intcon_for_decision = self.intcon | flags_by_q4
@@ -583,7 +604,7 @@ class IsaModel:
             elif address == SFR_STATUS:
                 self.status = value  # the written value wins over the flag update
             elif address == SFR_INTCON:
-                intcon_for_decision = value | flags_by_q4
+                intcon_for_decision = value | flags_by_q4 | context["flags_while_halted"]
             elif address == SFR_PCL:
                 next_pc = (next_pc & 0x700) | value
             elif address == SFR_PCH:

@@ -17,3 +17,10 @@ forceable -module "dbg_if" -var "halt_req"
 forceable -module "dbg_if" -var "run_req"
 forceable -module "dbg_if" -var "step_req"
 forceable -module "dbg_if" -var "reset_req"
+// And a host debug-register write (reg_write with its index and data), in an exact clock.
+public_flat_rw -module "dbg_if" -var "reg_write"
+public_flat_rw -module "dbg_if" -var "reg_index"
+public_flat_rw -module "dbg_if" -var "reg_wdata"
+forceable -module "dbg_if" -var "reg_write"
+forceable -module "dbg_if" -var "reg_index"
+forceable -module "dbg_if" -var "reg_wdata"

@@ -55,6 +55,27 @@ BENCHES = [
         tests=["test_halt_latency"],
         timeout_s=600,
     ),
+    # An IRQ edge while halted against the next instruction's INTCON write, on the builds of
+    # top_halt_latency (115200 baud) and top_commands_banks16_sync (16 banks, synchronous
+    # program memory).
+    dict(
+        name="top_irq_halted",
+        toplevel="tb_overseer_seq",
+        test_module="test_irq_halted",
+        sources=HARNESS,
+        parameters={"RAM_BANKS": 2, "BAUD_DIV": 20, "ROM_SYNC_READ": 0},
+        seed=5401,
+        timeout_s=600,
+    ),
+    dict(
+        name="top_irq_halted_banks16_sync",
+        toplevel="tb_overseer_seq",
+        test_module="test_irq_halted",
+        sources=HARNESS,
+        parameters={"RAM_BANKS": 16, "BAUD_DIV": 5, "ROM_SYNC_READ": 1},
+        seed=5402,
+        timeout_s=600,
+    ),
     # Coprime with the 4-, 16- and 20-clock CPU loops: baud ticks then fall on every clock
     # of them, so the race sweeps reach every relative alignment.
     dict(

@@ -1,0 +1,202 @@
+"""IF sets made while the core is halted, against the INTCON write of the first slot that a
+RUN or STEP starts (Edge to IF): the IRQ0 edge swept over every clock from the slot before
+the halt to the write's own edge, with requests and host writes driven on dbg_if in exact
+clocks and the core compared with the model slot by slot. The expected flag of each case is
+also stated from the specification: a set in an earlier, completed slot is cleared by a
+plain INTCON write; a set at the halting boundary, while halted, at the edge ending the
+request clock or in the write's own slot is kept; a host REG_WRITE of INTCON replaces IF,
+ORing in only a set at its own edge."""
+
+import cocotb
+from cocotb.triggers import ReadOnly
+
+from core_harness import CoreBench, CoreMismatch, case_image
+from model import frame_model as fm
+from model.assembler import assemble_with_symbols
+
+# The INTCON-writing instruction at WRITE in irq_halted.asm (W = 0x10 there: IE0, IF 0).
+WRITES = {"MOVWF": "MOVWF 0x12", "CLRF": "CLRF 0x12", "BCF": "BCF 0x12, 1"}
+# IE bits that each write leaves (the program never sets IE before it).
+WRITTEN_IE = {"MOVWF": 0x10, "CLRF": 0x00, "BCF": 0x00}
+HALTED_CLOCKS = 24  # halted clocks from the halting boundary to the request clock
+HOST_WRITE_CLOCK = 8  # halted clock of the host INTCON write, before the request
+REQUESTS = ("step_req", "run_req")
+IF0 = 1 << fm.IntconIfLsb
+
+
+def write_image(write):
+    words, _symbols, _used = assemble_with_symbols(f"        {WRITES[write]}\n")
+    return case_image("irq_halted", WRITE_WORD=words[0])
+
+
+async def started(dut):
+    bench = CoreBench(dut)
+    await bench.start()
+    return bench
+
+
+async def raise_pin(bench, clock):
+    """IRQ0 raised mid-clock `clock` and held high (the pin rises once)."""
+    await bench.wait_clock(clock)
+    bench.set_irq(bench.irq_level | 1)
+
+
+async def step(bench, model, clock, name):
+    """step_req in model clock `clock`; the core runs one slot and halts."""
+    if bench.now_clock() >= clock:
+        raise CoreMismatch(f"{name}: request clock {clock} already past")
+    await bench.resume(model, "step_req", clock)
+    results = await bench.run_lockstep(model, single_step=True, name=name, check_end=False)
+    assert model.halted and len(results) == 1, name
+    return results[0]
+
+
+async def halted_at_write(bench, write, offset, name):
+    """Block reset (strap 1), STEP, STEP: halted before the INTCON write at WRITE. The pin
+    sets IF0 to read 1 from `offset` clocks after the first halted clock (offset 0: the
+    set at the halting boundary; negative: in the MOVLW slot); None: no edge. Returns the
+    model and the first halted clock."""
+    image, symbols = write_image(write)
+    model = await bench.reset_with_program(image, boot_halt=1)
+    first_request = bench.now_clock() + 2
+    second_request = first_request + 8
+    halted_clock = second_request + 5  # Q1 in the next clock, Q4 four clocks on
+    if offset is not None:
+        rise_clock = halted_clock + offset - 3  # IF reads 1 from the third clock after
+        model.add_irq_edge(0, rise_clock)
+        cocotb.start_soon(raise_pin(bench, rise_clock))
+    await step(bench, model, first_request, f"{name}: STEP MOVLB")
+    slot = await step(bench, model, second_request, f"{name}: STEP MOVLW")
+    assert slot.first_clock + 4 == halted_clock and model.pc == symbols["WRITE"], name
+    return model, halted_clock
+
+
+async def resume_through_program(bench, model, request, clock, name):
+    """The write's slot started by `request` in `clock`, then the rest of the program to
+    its jump to itself, compared with the model throughout. Returns INTCON right after the
+    write's slot as the model has it (after a STEP; None after a RUN)."""
+    await bench.resume(model, request, clock)
+    if request == "run_req":
+        await bench.run_lockstep(model, name=f"{name}: the write and on")
+        return None
+    await bench.run_lockstep(model, single_step=True, name=f"{name}: the write",
+                             check_end=False)
+    after_write = model.intcon
+    await bench.resume(model, "run_req", bench.now_clock() + 2)
+    await bench.run_lockstep(model, name=f"{name}: to the end")
+    return after_write
+
+
+class Failures:
+    """Mismatches of a sweep, collected so that the test reports every failing case (each
+    case starts from a block reset), then fails if there is any."""
+
+    def __init__(self, log):
+        self.log = log
+        self.cases = {}
+
+    def record(self, group, offset, error):
+        self.log.error("%s", error)
+        self.cases.setdefault(group, []).append(offset)
+
+    def check(self):
+        summary = "; ".join(f"{group}: offsets {offsets}" for group, offsets in
+                            self.cases.items())
+        assert not self.cases, f"failing cases (IF0 from halted clock +offset): {summary}"
+
+
+def check_expected(model, after_write, expected, name):
+    """The model's INTCON after the write and MMIO 22 (stored by the program from INTCON)
+    against the value the specification gives."""
+    if after_write is not None and after_write != expected:
+        raise CoreMismatch(f"{name}: model INTCON {after_write:#04x} after the write, the "
+                           f"specification {expected:#04x}")
+    if model.mmio[0] != expected:
+        raise CoreMismatch(f"{name}: model MMIO 22 = {model.mmio[0]:#04x}, the specification "
+                           f"{expected:#04x}")
+
+
+@cocotb.test()
+async def test_set_while_halted_kept_by_the_first_write(dut):
+    """IF0 set at every edge from Q1 of the slot before the halt (MOVLW) to the write's edge
+    ending Q4, the write started by STEP and by RUN: a MOVWF of IE0 only and a CLRF keep
+    every set from the halting boundary on (while halted, at the edge ending the request
+    clock, in the write's own slot) and clear a set of the earlier, completed slot; a BCF
+    of IF1 reads IF0 in Q3 and keeps it in every case. The program then stores INTCON to
+    MMIO 22."""
+    bench = await started(dut)
+    failures = Failures(dut._log)
+    for write in WRITES:
+        for request in REQUESTS:
+            for offset in range(-4, HALTED_CLOCKS + 6):
+                name = f"{write} after {request}, IF0 from halted clock {offset:+d}"
+                try:
+                    model, halted_clock = await halted_at_write(bench, write, offset, name)
+                    after_write = await resume_through_program(
+                        bench, model, request, halted_clock + HALTED_CLOCKS, name)
+                    is_kept = write == "BCF" or offset >= 0
+                    check_expected(model, after_write, WRITTEN_IE[write] | IF0 * is_kept,
+                                   name)
+                except CoreMismatch as error:
+                    failures.record(f"{write} after {request}", offset, error)
+    failures.check()
+
+
+@cocotb.test()
+async def test_host_intcon_write_replaces_if(dut):
+    """A host REG_WRITE of INTCON = 0 while halted, with IF0 set at every edge from the
+    halting boundary to four clocks after the write: in the clock after the write, IF0 is
+    set only by a set at the write's own edge (earlier sets are written away); the next
+    STEP's MOVWF of IE0 only or CLRF then keeps a set at the write's edge or after it, and
+    clears IF0 for a set written away."""
+    bench = await started(dut)
+    failures = Failures(dut._log)
+    for write in ("MOVWF", "CLRF"):
+        for offset in range(0, HOST_WRITE_CLOCK + 6):
+            name = f"{write}, host INTCON write, IF0 from halted clock {offset:+d}"
+            try:
+                await host_write_case(bench, write, offset, name)
+            except CoreMismatch as error:
+                failures.record(f"{write} after the host write", offset, error)
+    failures.check()
+
+
+async def host_write_case(bench, write, offset, name):
+    """One case of test_host_intcon_write_replaces_if."""
+    model, halted_clock = await halted_at_write(bench, write, offset, name)
+    write_clock = halted_clock + HOST_WRITE_CLOCK
+    await bench.host_reg_write(fm.DbgRegIntcon, 0x00, write_clock)
+    model.host_write_intcon(0x00, write_clock)
+    await ReadOnly()
+    if bench.now_clock() != write_clock + 1:
+        raise CoreMismatch(f"{name}: host write checked in clock "
+                           f"{bench.now_clock() - write_clock} after it")
+    at_write = offset == HOST_WRITE_CLOCK + 1
+    if model.intcon != IF0 * at_write:
+        raise CoreMismatch(f"{name}: model INTCON {model.intcon:#04x} after the host "
+                           f"write, the specification {IF0 * at_write:#04x}")
+    bench.compare_registers(model, f"{name}: the clock after the host write")
+    after_write = await resume_through_program(
+        bench, model, "step_req", halted_clock + HALTED_CLOCKS, name)
+    is_kept = offset > HOST_WRITE_CLOCK
+    check_expected(model, after_write, WRITTEN_IE[write] | IF0 * is_kept, name)
+
+
+@cocotb.test()
+async def test_host_written_if_is_not_a_hardware_set(dut):
+    """No pin edge: a host REG_WRITE sets IF0 (INTCON = 0x01) while halted. Only hardware
+    sets are kept against an INTCON write: the next STEP's MOVWF of IE0 only or CLRF
+    clears IF0 (a BCF of IF1 keeps it)."""
+    bench = await started(dut)
+    for write, request in (("MOVWF", "step_req"), ("CLRF", "step_req"), ("MOVWF", "run_req"),
+                           ("BCF", "step_req")):
+        name = f"{write} after {request}, IF0 written by the host"
+        model, halted_clock = await halted_at_write(bench, write, None, name)
+        write_clock = halted_clock + HOST_WRITE_CLOCK
+        await bench.host_reg_write(fm.DbgRegIntcon, IF0, write_clock)
+        model.host_write_intcon(IF0, write_clock)
+        await ReadOnly()
+        bench.compare_registers(model, f"{name}: the clock after the host write")
+        after_write = await resume_through_program(
+            bench, model, request, halted_clock + HALTED_CLOCKS, name)
+        check_expected(model, after_write, WRITTEN_IE[write] | IF0 * (write == "BCF"), name)
