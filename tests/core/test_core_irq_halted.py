@@ -200,3 +200,58 @@ async def test_host_written_if_is_not_a_hardware_set(dut):
         after_write = await resume_through_program(
             bench, model, request, halted_clock + HALTED_CLOCKS, name)
         check_expected(model, after_write, WRITTEN_IE[write] | IF0 * (write == "BCF"), name)
+
+
+@cocotb.test()
+async def test_set_while_halted_kept_is_due_at_the_write(dut):
+    """GIE on, halted before a MOVWF INTCON of IE0 only, IF0 set at every edge from Q1 of the
+    slot before the halt to the write's edge ending Q4, the write started by STEP: a set
+    kept by the write (from the halting boundary to the edge starting its Q4) makes the
+    interrupt due at the write's own boundary (the STEP halts at 0x008, IntReg = the write
+    + 1); a set at the write's edge ending Q4 is due at the next boundary; a set of the
+    earlier slot is cleared and never enters. The ISR stores INTCON to MMIO 23."""
+    bench = await started(dut)
+    failures = Failures(dut._log)
+    image, symbols = case_image("irq_halted_due")
+    for offset in range(-4, HALTED_CLOCKS + 6):
+        name = f"due after STEP, IF0 from halted clock {offset:+d}"
+        try:
+            await due_case(bench, image, symbols, offset, name)
+        except CoreMismatch as error:
+            failures.record("entry after STEP", offset, error)
+    failures.check()
+
+
+async def due_case(bench, image, symbols, offset, name):
+    """One case of test_set_while_halted_kept_is_due_at_the_write: strap 1, STEP to the
+    write (GOTO main, MOVLB, BSF, MOVLW, a request every 8 clocks), the set placed
+    relative to the first clock halted after the last of them."""
+    write = symbols["WRITE"]
+    model = await bench.reset_with_program(image, boot_halt=1)
+    requests = [bench.now_clock() + 2 + 8 * index for index in range(4)]
+    halted_clock = requests[-1] + 5
+    rise_clock = halted_clock + offset - 3
+    model.add_irq_edge(0, rise_clock)
+    cocotb.start_soon(raise_pin(bench, rise_clock))
+    for index, request in enumerate(requests):
+        slot = await step(bench, model, request, f"{name}: STEP {index}")
+    assert slot.first_clock + 4 == halted_clock and model.pc == write, name
+    await bench.resume(model, "step_req", halted_clock + HALTED_CLOCKS)
+    results = await bench.run_lockstep(model, single_step=True, name=f"{name}: the write",
+                                       check_end=False)
+    entries = [result.pc for result in results if result.interrupt_entry]
+    await bench.resume(model, "run_req", bench.now_clock() + 2)
+    results = await bench.run_lockstep(model, name=f"{name}: to the end")
+    entries += [result.pc for result in results if result.interrupt_entry]
+    if offset < 0:
+        expected = []
+    elif offset <= HALTED_CLOCKS + 4:
+        expected = [write]
+    else:
+        expected = [write + 1]
+    if entries != expected:
+        raise CoreMismatch(f"{name}: model entries at {[hex(pc) for pc in entries]}, the "
+                           f"specification {[hex(pc) for pc in expected]}")
+    if expected and (model.intreg, model.mmio[1]) != (expected[0] + 1, 0x10 | IF0):
+        raise CoreMismatch(f"{name}: model IntReg {model.intreg:#x}, MMIO 23 "
+                           f"{model.mmio[1]:#04x}")
