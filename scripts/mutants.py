@@ -56,7 +56,7 @@ BENCH_OF = {
     "rtl/core/core_ports.sv": FRAME_TESTS,
     "rtl/top/overseer_seq_top.sv": FRAME_TESTS,
     "rtl/mmio/mmio_regs.sv": "mmio_regs",
-    "rtl/core/irq_ctrl.sv": "core_irq_banks1",
+    "rtl/core/irq_ctrl.sv": "core_irq_banks1 core_irq_halted_banks1",
     "rtl/core/run_ctrl.sv": "core_control_banks2",
     "rtl/core/phase_gen.sv": "core_control_banks2",
 }
@@ -82,7 +82,8 @@ WDT_BENCHES = "wdt_directed wdt_clock_monitor"
 ICAP_BENCHES = "icap_c4 icap_fifo_c4"
 ICAP_FIFO_BENCHES = "icap_fifo_c4 icap_c4"
 COMPANION_BENCH_OF = {
-    "rtl/lib/cdc_handshake.sv": WDT_BENCHES,
+    # The unit bench and the watchdog's reset bench are the ones that cut transfers by resets.
+    "rtl/lib/cdc_handshake.sv": "cdc_handshake wdt_reset " + WDT_BENCHES,
     "rtl/wdt/wdt_clock_mon.sv": "wdt_clock_monitor wdt_directed",
     "rtl/lib/ram_1rnw_flop.sv": ICAP_FIFO_BENCHES,
     "rtl/icap/icap_fifo.sv": ICAP_FIFO_BENCHES,
