@@ -192,6 +192,11 @@ may still sample the word.
 Known issues
 ============
 
+* The ``cdc_handshake`` bench never puts an edge of the reset pin at the
+  instant of a clock edge, never raises ``src_valid`` in a source clock in
+  reset, and has no metastability, so a delivery at the 4th destination edge
+  is never exercised; the proof (``formal/lib``) has arbitrary edge orders
+  but proves safety only.
 * Each companion file list names the ``rtl/lib`` files its block uses, so
   that the block builds alone. A bench that compiles a companion list
   together with the sequencer's lists reads ``sync_2ff`` and ``reset_sync``

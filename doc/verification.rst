@@ -153,6 +153,12 @@ bench                           level and parameters          checks
 ``core_random_banks2``, 16      ``tb_overseer_seq``           random streams, random IRQ edges, a closing fault
 ``core_irq_banks1``             ``tb_overseer_seq``           interrupts: IF timing, skip cases, RETFIE, INTCON
                                                               write window, clocks per instruction
+``core_irq_halted_banks1``,     ``tb_overseer_seq``,          an IRQ edge at every clock from the halting
+and ``_sync``                   RAM_BANKS 1, asynchronous     boundary to the write edge of the stepped or run
+                                and synchronous ROM           slot against MOVWF, CLRF and BCF INTCON; a host
+                                                              REG_WRITE of INTCON (earlier sets replaced, a set
+                                                              at its edge kept); entry due at the write's
+                                                              boundary
 ``core_control_banks2``         ``tb_overseer_seq``           halt, run, step, core reset in each phase; halt
                                                               on a skip; PCL racing a halt; faults; run and
                                                               step during the RAM initialization
@@ -164,6 +170,9 @@ bench                           level and parameters          checks
                                 ROM, BAUD_DIV 5
 ``top_halt_banks16_sync``       RAM_BANKS 16, synchronous     halt latency in all four phases
                                 ROM, BAUD_DIV 21
+``top_irq_halted``, and         BAUD_DIV 20; RAM_BANKS 16,    an IRQ edge while halted, then STEP or RUN and HALT
+``_banks16_sync``               synchronous ROM, BAUD_DIV 5   into MOVWF or CLRF INTCON: INTCON by REG_READ and
+                                                              the value the program stores to MMIO 22
 ``top_races``                   BAUD_DIV 7                    MMIO CPU/host/field races over every alignment;
                                                               PCL and PCH writes racing a HALT frame
 ``top_glitch_a`` .. ``d``       BAUD_DIV 20, ROM async (a,    250 glitched frames each on its own seed (glitch
@@ -237,6 +246,20 @@ bench                           level and parameters          checks
                                                               new configuration at the next service; lock; freeze;
                                                               reset of either domain in operation; EARLY and
                                                               BAD_KEY at one edge
+``wdt_reset``                   ``overseer_wdt``              transfers cut by a reset: ``rst_n`` alone during a
+                                                              start (ratios 2.6 to 4.4, every offset across three
+                                                              ``wdt_clk`` periods); both pins for a clock or less
+                                                              after a trip (ratios 5.2 to 6.9, 0 to 200 clocks
+                                                              after it); ``rst_n`` shorter than a clock after a
+                                                              service (``wdt_clk`` 6.6 to 7.4 times faster);
+                                                              outcomes against the model, delivered or dropped
+``cdc_handshake``               ``tb_cdc_handshake``: two     16 clock pairs (ratios 1.09 to 7.93, both ways),
+                                ``reset_sync`` from one pin,  each with 200 reset pulses (40 % shorter than
+                                ``cdc_handshake`` of 8 bits   either clock, mid-transfer, one clock stopped in
+                                                              30 %), bursts and sparse loads: every word
+                                                              delivered whole, once, at the 3rd destination
+                                                              edge; none from before a reset; no ``dst_valid``
+                                                              in reset
 ``wdt_sweep``                   ``overseer_wdt``              clock ratios ``clk`` : ``wdt_clk`` from 1:7 to 7:1
                                                               with a random phase; random configurations with
                                                               random service times, key errors and core halts
@@ -837,11 +860,22 @@ the bound-checker assertions that restate them as concurrent SVA.
    * - file (tasks): design
      - engine
      - proves
-   * - ``lib/cdc_handshake.sby``: ``cdc_handshake`` between two free,
-       unrelated clocks
+   * - ``lib/cdc_handshake.sby`` (``reset_op``, ``one_reset``, ``cover``):
+       ``cdc_handshake`` between two free, unrelated clocks, each side's reset
+       from its own ``reset_sync`` of one pin; in ``reset_op`` the pin falls
+       and rises at any time, any number of times, at any width
      - PDR, multiclock
-     - every load is delivered exactly once, and the source cannot load while
-       the destination may still sample the word
+     - no ``dst_valid`` in the destination's reset and no request or
+       acknowledge seen from a side in reset, from the moment the pin falls;
+       since the last reset, loads equal deliveries or lead by one, a
+       delivery only while a load of that epoch is pending, with the word of
+       the latest load; a pending load keeps ``src_busy``; outside resets no
+       load while the destination may sample; the word changes only at a
+       load and never under a request the destination sees. Safety only: the
+       clocks may stop, so delivery is not proved to come (``one_reset``:
+       the same with one reset at the start; ``cover``: deliveries after a
+       reset in operation and after a dropped load, either side released
+       first)
    * - ``mmio_bridge/bridge_seq.sby``: ``bridge_seq``
      - PDR
      - every command ends with its status write within
@@ -1264,6 +1298,12 @@ today that file lists none.
        at the end of `Companion blocks`_
      - each block is a separate IP with its own chapter; its list names the
        block's limits and the gaps of its benches and proofs
+   * - the halted-IF benches sweep IRQ pin 0 only; the top-level ones
+       (``top_irq_halted*``) cannot place an edge at the clock of a host
+       REG_WRITE of INTCON
+     - the frame model keeps no clock; the core benches
+       (``core_irq_halted_banks1*``) place the edge at every clock, the host
+       write's own included, through the debug port
    * - the 8-core time of ``.ci/run`` was not measured on an idle machine
        for this commit: about 8 minutes for ``make lint test elab`` and 20 in
        all are estimated from the CPU seconds of the 2-core run

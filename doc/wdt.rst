@@ -541,6 +541,15 @@ Known issues
   watchdog domain is kept until the next service).
 * A bad key followed by a reset of either domain within about three
   ``wdt_clk`` periods may be dropped (the crossing is flushed by the reset).
+* The crossings' resets assert asynchronously, and ``dst_valid`` of the start
+  and service crossing falls at once with them. A fall of ``rst_n`` inside
+  the setup and hold window of the ``wdt_clk`` edge that takes a start or a
+  service (once per transfer, a window of the order of a flop's setup plus
+  hold time) can leave ``wdt_core``, which ``rst_n`` alone does not reset,
+  partly updated by the event. It is the reset-domain crossing of any
+  asynchronously asserted reset into logic that the reset does not reach;
+  the benches have no metastability and do not show it, and the reset pins
+  are false paths in the constraints.
 * STATUS.OPEN and COUNT may come from different snapshots when they are read
   in two accesses; COUNT_LO and COUNT_HI always come from one.
 * The clock monitor counts exactly only up to the countable limit (35.55 MHz
@@ -553,8 +562,12 @@ Known issues
   wiring`_.
 * The register-port address widened from 4 to 5 bits for the monitor's
   registers: a master that drives only 4 address bits reaches none of them.
+* ``wdt_reset`` pulses ``rst_n`` alone and both pins together, never
+  ``wdt_rst_n`` alone; where a start or service is in flight at the reset
+  it accepts the event delivered or dropped, as `Resets`_ allows (the
+  crossing's own bench holds it to the stricter rule of `cdc_handshake`_).
 * The benches (``wdt_directed``, ``wdt_sweep``, ``wdt_clock_monitor``,
-  ``system_wdt``) place every
+  ``wdt_reset``, ``system_wdt``) place every
   ``clk`` edge on an even and every ``wdt_clk`` edge on an odd picosecond, so
   the two clocks never share an edge, and a simulation has no metastability:
   only the 3rd-edge crossing latency is exercised, never the 4th.
