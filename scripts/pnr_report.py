@@ -5,10 +5,13 @@ Usage: pnr_report.py WORK_HOME flow/<block>/config.mk
 
 Prints the cell count and area, the worst setup and hold slack per corner, the routed signal
 nets, and the router's DRC and antenna violation counts; where the block's config.mk asks for
-them, the cells of each kept copy (OVERSEER_COPIES) and the delay of each pass-through group
-(OVERSEER_PASSTHROUGH) per corner. Exits non-zero on a missing report, a section it cannot
-parse, or a missed target: negative slack, an unrouted net, a DRC or an antenna violation, a
-copy missing or more than 5 % smaller than the other (buffering and repair differ per copy).
+them, the cells of each kept copy (OVERSEER_COPIES), the delay of each pass-through group
+(OVERSEER_PASSTHROUGH) and the register port's read budgets (OVERSEER_REGPORT) per corner.
+Exits non-zero on a missing report, a section it cannot parse, or a missed target: negative
+slack, an unrouted net, a DRC or an antenna violation, a copy missing or more than 5 % smaller
+than the other (buffering and repair differ per copy), a register-port master whose out and
+in budgets leave the slave less than its share of the period, a slave given more than that
+share.
 The per-corner figures and the nets come from 6_corners.rpt, written by
 scripts/pnr_corners.tcl from the finished layout.
 """
@@ -20,6 +23,15 @@ from pathlib import Path
 
 CORNERS = ("slow", "fast")
 COPY_TOLERANCE = 0.05
+# The register port's same-clock read is one period P in all, and the slave's share of it is
+# 0.5 P (companion blocks' chapter, "Register port", "Protocol").
+SLAVE_SHARE = 0.5
+# The budgets are taken at the ideal clock edges (scripts/pnr_corners.tcl), so the clock
+# tree's insertion delay and the flops' setup time do not enter them: those are the block's
+# own use of its budget, checked by its setup slack. A correct split adds up to 1 P exactly
+# and a wrong one is off by a multiple of 0.25 P; the tolerance covers only the rounding of
+# the report's figures (three digits in ns) and of the period.
+BUDGET_TOLERANCE = 0.001
 
 
 class Unreadable(Exception):
@@ -59,7 +71,8 @@ def corner_slack(text, corner, check):
     """Worst slack of one corner and check in 6_corners.rpt: the smallest over the groups of
     its report_checks -format slack_only table."""
     section = re.search(
-        rf"^corner {corner} {check}\n(.*?)(?=^corner |^passthrough |^copy |^signal nets |\Z)",
+        rf"^corner {corner} {check}\n(.*?)(?=^corner |^passthrough |^regport |^copy |^signal nets "
+        rf"|\Z)",
         text, re.M | re.S)
     if not section:
         raise Unreadable(f"6_corners.rpt: no {corner} {check} section")
@@ -78,6 +91,52 @@ def passthrough_groups(config_text):
     if len(words) % 3:
         raise Unreadable("config.mk: OVERSEER_PASSTHROUGH is not name/from/to triples")
     return words[0::3]
+
+
+def regport_side(config_text):
+    """OVERSEER_REGPORT: "master {outputs} {inputs}" or "slave {inputs} {outputs}"; the side,
+    or None for a block without a register port."""
+    value = setting(config_text, "OVERSEER_REGPORT", required=False)
+    if value is None:
+        return None
+    words = re.findall(r"\{[^}]*\}|\S+", value)
+    if len(words) != 3 or words[0] not in ("master", "slave"):
+        raise Unreadable("config.mk: OVERSEER_REGPORT is not master|slave {ports} {ports}")
+    return words[0]
+
+
+def regport_budget(text, kind, corner):
+    """One budget line of 6_corners.rpt: (budget, period, from, to), in ns."""
+    found = re.search(rf"^regport {kind} {corner} budget (-?\d+\.\d+) period (\d+\.\d+) "
+                      rf"fraction -?\d+\.\d+ from (\S+) to (\S+)$", text, re.M)
+    if not found:
+        raise Unreadable(f"6_corners.rpt: no register-port {kind} {corner} budget")
+    budget, period = float(found.group(1)), float(found.group(2))
+    if period <= 0:
+        raise Unreadable(f"6_corners.rpt: register-port {kind} {corner} period {period}")
+    return budget, period, found.group(3), found.group(4)
+
+
+def regport_misses(text, side):
+    """Print the register port's budgets per corner; the misses."""
+    misses = []
+    for corner in CORNERS:
+        kinds = ("out", "in") if side == "master" else ("through",)
+        share = 0.0
+        for kind in kinds:
+            budget, period, start, end = regport_budget(text, kind, corner)
+            share += budget / period
+            print(f"{'regport':10s} {side} {kind} {corner}: {budget:.3f} ns = "
+                  f"{budget / period:.3f} P ({start} to {end})")
+        if side == "master":
+            total = share + SLAVE_SHARE
+            print(f"{'regport':10s} master {corner}: out + in + slave's {SLAVE_SHARE} P = "
+                  f"{total:.3f} P of 1 P")
+            if total > 1 + BUDGET_TOLERANCE:
+                misses.append(f"register-port read {corner} {total:.3f} P, over 1 P")
+        elif share > SLAVE_SHARE + BUDGET_TOLERANCE:
+            misses.append(f"register-port slave {corner} {share:.3f} P over {SLAVE_SHARE} P")
+    return misses
 
 
 def main(work, config):
@@ -109,6 +168,9 @@ def main(work, config):
                 delay, slack = float(found.group(1)), float(found.group(2))
                 print(f"{'through':10s} {group} {corner}: {delay:.3f} ns, {found.group(3)} to "
                       f"{found.group(4)}, slack {slack:.3f} ns against its budget")
+        side = regport_side(config_text)
+        if side is not None:
+            misses += regport_misses(corners, side)
         copies = (setting(config_text, "OVERSEER_COPIES", required=False) or "").split()
         copy_cells = {}
         for copy in copies:

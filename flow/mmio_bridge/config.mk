@@ -5,3 +5,7 @@ export OVERSEER_RTL_LIST = rtl/mmio_bridge/mmio_bridge.f
 include $(OVERSEER_REPO)/flow/common.mk
 
 export CORE_UTILIZATION = 30
+# make pnr-report checks the register port's one-period read budget: the
+# bridge is the master, from its flops to these outputs and from tgt_rdata
+# into its flops (companion blocks' chapter, "Register port", "Protocol").
+export OVERSEER_REGPORT = master {tgt_addr* tgt_wdata* tgt_write* tgt_read*} {tgt_rdata*}

@@ -9,3 +9,7 @@ include $(OVERSEER_REPO)/flow/common.mk
 export CORE_UTILIZATION = 30
 # The two copies whose cells make pnr-report counts in the layout.
 export OVERSEER_COPIES = u_master u_shadow
+# make pnr-report checks the register port's read budget: the block is a slave,
+# from addr and read to rdata (companion blocks' chapter, "Register port",
+# "Protocol").
+export OVERSEER_REGPORT = slave {reg_addr* reg_read} {reg_rdata*}
