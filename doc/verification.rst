@@ -1104,7 +1104,11 @@ target          checks
                 cannot parse, negative slack, an unrouted net, a DRC or an antenna violation.
                 The lockstep pair's settings name its two copies, whose cells it counts; the
                 safe-state driver's and the scrubber's name their pass-through paths, whose
-                delay per corner it prints
+                delay per corner it prints; each register-port block's name its side of the
+                port (``OVERSEER_REGPORT``), whose read budget per corner it takes from the
+                timing paths and checks against the register port's split (a master's out
+                and in budgets with the slave's 0.5 P within one period, a slave's within
+                0.5 P)
 ``gls``         ``tests/gls/gls.py BLOCK NETLIST``: the block's synthesized netlist
                 (``GLS_NETLIST``, default
                 ``build/pnr/results/sky130hd/<DESIGN_NICKNAME>/base/1_2_yosys.v`` of the block's
@@ -1275,8 +1279,11 @@ maximum delay and hold cut across the domains; for the safe-state driver the
 virtual clock of its own; for the scrubber 0.125 P each way through the shim
 and ``mem_data`` as a two-cycle path; for the lockstep pair the sequencer's
 ``rom_data`` two-cycle path, the shadow's delay-line stage included.
-``make pnr-report BLOCK=`` adds the pair's cells per copy (within 5 %) and
-the pass-through delays. The figures, each block on this commit's RTL, are in
+``make pnr-report BLOCK=`` adds the pair's cells per copy (within 5 %), the
+pass-through delays and the register port's read budgets: the bridge's
+constraints leave it 0.25 P to its target pins and 0.25 P from ``tgt_rdata``
+(``flow/mmio_bridge/constraint.sdc`` puts 0.75 P outside each), each target's
+0.5 P from ``reg_addr`` and ``reg_read`` to ``reg_rdata``, one period in all. The figures, each block on this commit's RTL, are in
 the README's release 1.1 table; ``make gls BLOCK=<block>`` passes on each
 synthesized netlist listed there (``tests/gls/blocks.py`` names each block's
 harness, test and probe settings).
@@ -1298,6 +1305,14 @@ today that file lists none.
        at the end of `Companion blocks`_
      - each block is a separate IP with its own chapter; its list names the
        block's limits and the gaps of its benches and proofs
+   * - ``make pnr-report``'s register-port budget check holds the bridge's
+       out and in budgets to one period together with the slave's 0.5 P, not
+       each to 0.25 P; a slave's is checked from ``reg_addr`` and ``reg_read``
+       to ``reg_rdata`` only; it measures to the ideal clock edges and
+       assumes single-cycle paths on the port
+     - the write paths end in the slave's flops and are covered by its
+       ordinary setup check; the bridge and each target are laid out alone,
+       so the assembled path is checked through the shares, not as one path
    * - the halted-IF benches sweep IRQ pin 0 only; the top-level ones
        (``top_irq_halted*``) cannot place an edge at the clock of a host
        REG_WRITE of INTCON
