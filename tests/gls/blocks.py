@@ -49,8 +49,9 @@ BLOCKS = {
         flop_clocks=12,
         # The crossings' data registers have no reset and are read only with their valid.
         # The snapshot's loads at the 3rd wdt_clk edge after the release, within the probe's
-        # clocks; the event word's only at the first start or service.
-        unreset=r"\.u_event_cdc\.data_q"),
+        # clocks; the event word's only at the first start or service. Synthesis names that
+        # register after the output it drives (dst_data).
+        unreset=r"\.u_event_cdc\.(data_q|dst_data)"),
     "safe_out": dict(
         top="overseer_safe_out", toplevel="overseer_safe_out", root="overseer_safe_out",
         test="test_gls_safe_out", python_paths=["tests/safe_out"],
