@@ -152,7 +152,8 @@ cdc_handshake
   ``src_busy`` = 1 is ignored (the checker asserts that the user does not do
   it). ``req_q`` falls at the first edge at which the synchronized
   acknowledge is 1; ``src_busy`` = ``req_q`` or synchronized acknowledge.
-  ``data_q`` changes only when ``src_busy`` = 0.
+  ``data_q`` changes only when ``src_busy`` = 0. ``src_valid`` while
+  ``src_rst`` is 1 is not a load.
 * Destination: ``ack_q`` follows the synchronized request one clock later;
   ``dst_valid`` is 1 for exactly one destination clock, and ``dst_data`` is
   stable from at least one destination clock before ``dst_valid`` until the
@@ -185,9 +186,10 @@ cdc_handshake
 order in both clocks and the reset rules above. SymbiYosys proves, with two
 free clocks and a reset pin that falls and rises at any time, each side
 through its own ``reset_sync`` (``formal/lib``), that every load is
-delivered at most once, whole, and exactly once when no reset comes between
-load and delivery, and that the source cannot load while the destination
-may still sample the word.
+delivered at most once, whole, never after a later reset, and not overtaken
+by a later load, and that the source cannot load while the destination may
+still sample the word. The clocks may stop, so the proof is of safety only:
+that a delivery comes is shown by the benches.
 
 Known issues
 ============

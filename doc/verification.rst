@@ -258,7 +258,8 @@ bench                           level and parameters          checks
                                 ``cdc_handshake`` of 8 bits   either clock, mid-transfer, one clock stopped in
                                                               30 %), bursts and sparse loads: every word
                                                               delivered whole, once, at the 3rd destination
-                                                              edge; none from before a reset; no ``dst_valid``
+                                                              edge (the 4th accepted); none from before a
+                                                              reset; no ``dst_valid``
                                                               in reset
 ``wdt_sweep``                   ``overseer_wdt``              clock ratios ``clk`` : ``wdt_clk`` from 1:7 to 7:1
                                                               with a random phase; random configurations with

@@ -461,7 +461,8 @@ reset                 clears
                       clock toggle (held at 0 while in reset)
 either (crossings)    ARMED, the bad-key flag and its synchronizer, the snapshot
                       (STATUS snapshot fields and COUNT read 0 until the next
-                      one), both sides of both handshakes (BUSY = 0)
+                      one), both sides of both handshakes (BUSY = 0; their
+                      word registers have no reset, `cdc_handshake`_)
 ====================  ===========================================================
 
 * ``rst_n`` alone, in operation: the watchdog domain keeps counting with its

@@ -120,8 +120,8 @@ def regport_budget(text, kind, corner):
 def regport_misses(text, side):
     """Print the register port's budgets per corner; the misses."""
     misses = []
+    kinds = ("out", "in") if side == "master" else ("through",)
     for corner in CORNERS:
-        kinds = ("out", "in") if side == "master" else ("through",)
         share = 0.0
         for kind in kinds:
             budget, period, start, end = regport_budget(text, kind, corner)

@@ -10,15 +10,13 @@ set target_fraction 0.75
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# The sequencer's MMIO and field-port pins get a quarter of the period
-# outside the block.
-set_input_delay [expr {$clk_period * $io_fraction}] -clock clk \
-  [get_ports {rst_n mmio_value[*] mmio_write_event[*] field_wr_lost}]
-set_output_delay [expr {$clk_period * $io_fraction}] -clock clk \
-  [get_ports {field_wr_addr[*] field_wr_data[*] field_wr_strobe bridge_busy status_lost}]
-
-# The register-port side: the targets and their read mux use the rest of the
-# period (the register port's timing budget in the specification).
+# Every port gets a quarter of the period outside the block (the sequencer's
+# MMIO and field-port pins) ...
+set_input_delay [expr {$clk_period * $io_fraction}] -clock clk [all_inputs -no_clocks]
+set_output_delay [expr {$clk_period * $io_fraction}] -clock clk [all_outputs]
+# ... but the register-port side, whose targets and read mux use the rest of
+# the period (the register port's timing budget in the specification); these
+# replace the delays above on those ports.
 set_output_delay [expr {$clk_period * $target_fraction}] -clock clk \
   [get_ports {tgt_addr[*] tgt_wdata[*] tgt_write[*] tgt_read[*]}]
 set_input_delay [expr {$clk_period * $target_fraction}] -clock clk [get_ports {tgt_rdata[*]}]

@@ -1,7 +1,7 @@
 // cdc_handshake_formal: cdc_handshake between two free, unrelated clocks, each
 // side reset by its own reset_sync from one reset pin that may fall and rise at
 // any time, any number of times (none bounded): each load is delivered at most
-// once, whole, never after a later reset, and never lost without one.
+// once, whole, never after a later reset, and not overtaken by a later load.
 module cdc_handshake_formal (
     input logic       src_clk,
     input logic       dst_clk,
@@ -113,7 +113,7 @@ module cdc_handshake_formal (
   always_ff @(posedge src_clk) begin
     src_edge_seen                <= 1'b1;
     dst_data_before_src_edge     <= dst_data;
-    load_allowed_before_src_edge <= src_valid && !src_busy;
+    load_allowed_before_src_edge <= src_valid && !src_busy && !src_rst;
     sampled_before_src_edge      <= u_cdc.req_sync && !dst_rst;
   end
 

@@ -1,34 +1,8 @@
 """Unit bench of cdc_handshake with reset in operation, from the specification (Clock-domain
-crossings, cdc_handshake: Source, Destination, Latency and Reset).
-
-The harness resets both sides from one pin, each through its own reset_sync. Every test is
-one pair of clock periods (source to destination from about 1:8 to 8:1, both directions of
-the crossing), with random loads, back to back and sparse, and random reset pulses from 2 ps
-to several periods of the slower clock, at random times (mid-transfer included); in some
-resets one clock stops as the pin falls, before its next rising edge (its side keeps the
-state it had before the reset), and mostly starts again only after the pin has risen, so
-that the other side leaves reset first. The bench records every change of the harness's ports
-and every rising clock edge, and the scoreboard checks the record against the
-specification afterwards:
-
-* a load is a source edge with src_valid = 1, src_busy = 0 and src_rst = 0 just before it;
-  it raises src_busy, and dst_data (= data_q) takes its word at that edge; dst_data changes
-  at no other time (data_q has no reset);
-* a delivery is a destination edge with dst_valid = 1 just before it; it carries the word of
-  the latest load, that load is delivered once, no reset pin fall lies between the load and
-  its delivery, and dst_data holds that word from the load to the delivery;
-* the delivery is at the 3rd (at most the 4th, with metastability) destination edge after
-  the load, counting the edges at which the destination is out of reset; a load with no
-  reset before that edge is delivered, and its src_busy lasts at most 6 destination + 5
-  source periods when both sides were out of reset at the load;
-* dst_valid is never 1 while dst_rst is 1, and src_busy is 0 when the source leaves reset.
-
-Time grid: src_clk edges on multiples of 4 ps, dst_clk edges on multiples of 4 plus 2, the
-reset pin on odd picoseconds, so that no two of them coincide and the simulation (which has
-no metastability) gives the latencies without metastability. Inputs change at src_clk
-falling edges, and src_valid also drops with the reset pin, as a user that is reset with
-the crossing withdraws its request (the specification does not say whether src_valid in a
-source clock in reset is a load, so the bench never presents one)."""
+crossings, cdc_handshake): one pair of clock periods a test (about 1:8 to 8:1, both ways),
+random loads and reset pulses from 2 ps to several periods of the slower clock, one clock
+sometimes stopped in a reset; the record of every port change and clock edge is checked
+afterwards by the Scoreboard."""
 
 import math
 import os
@@ -245,7 +219,37 @@ class Env:
 
 
 class Scoreboard:
-    """The specification's rules, checked on the record of one test."""
+    """The specification's rules, checked on the record of one test.
+
+    The harness resets both sides from one pin, each through its own reset_sync. Every test is
+    one pair of clock periods (source to destination from about 1:8 to 8:1, both directions of
+    the crossing), with random loads, back to back and sparse, and random reset pulses from 2 ps
+    to several periods of the slower clock, at random times (mid-transfer included); in some
+    resets one clock stops as the pin falls, before its next rising edge (its side keeps the
+    state it had before the reset), and mostly starts again only after the pin has risen, so
+    that the other side leaves reset first. The bench records every change of the harness's ports
+    and every rising clock edge, and the scoreboard checks the record against the
+    specification afterwards:
+
+    * a load is a source edge with src_valid = 1, src_busy = 0 and src_rst = 0 just before it;
+      it raises src_busy, and dst_data (= data_q) takes its word at that edge; dst_data changes
+      at no other time (data_q has no reset);
+    * a delivery is a destination edge with dst_valid = 1 just before it; it carries the word of
+      the latest load, that load is delivered once, no reset pin fall lies between the load and
+      its delivery, and dst_data holds that word from the load to the delivery;
+    * the delivery is at the 3rd (at most the 4th, with metastability) destination edge after
+      the load, counting the edges at which the destination is out of reset; a load with no
+      reset before that edge is delivered, and its src_busy lasts at most 6 destination + 5
+      source periods when both sides were out of reset at the load;
+    * dst_valid is never 1 while dst_rst is 1, and src_busy is 0 when the source leaves reset.
+
+    Time grid: src_clk edges on multiples of 4 ps, dst_clk edges on multiples of 4 plus 2, the
+    reset pin on odd picoseconds, so that no two of them coincide and the simulation (which has
+    no metastability) gives the latencies without metastability. Inputs change at src_clk
+    falling edges, and src_valid also drops with the reset pin, as a user that is reset with
+    the crossing withdraws its request (the specification does not say whether src_valid in a
+    source clock in reset is a load, so the bench never presents one).
+    """
 
     def __init__(self, env):
         self.env = env

@@ -1,9 +1,8 @@
-// cdc_handshake_checker: four-phase order and reset rules of one
-// cdc_handshake: a load only while idle and never while the destination may
-// sample, data changed only at a load, every load delivered at most once and
-// whole, nothing from before a reset delivered after it, no request,
-// acknowledge or dst_valid seen from a side in reset. The first edge of each
-// clock, which may come before reset reaches the flops, is never checked.
+// cdc_handshake_checker: four-phase order and reset rules of one cdc_handshake:
+// loads only while idle, data changed only at a load, each load delivered at
+// most once and whole, nothing from before a reset after it, nothing seen from
+// a side in reset. The first edge of each clock, which may come before reset
+// reaches the flops, is never checked.
 module cdc_handshake_checker #(
     parameter int unsigned WIDTH = 1
 ) (
