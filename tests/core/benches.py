@@ -30,8 +30,9 @@ BENCHES = [
          sources=HARNESS, parameters=core_parameters(2), seed=205, timeout_s=600),
     dict(name="core_irq_banks1", toplevel="tb_overseer_seq", test_module="test_core_irq",
          sources=HARNESS, parameters=core_parameters(1), seed=204, timeout_s=600),
-    # IF sets while halted against the first slot's INTCON write and host INTCON writes,
-    # both program-memory timings (a run-time parameter: the same build).
+    # IF sets while halted (the RAM initialization with the strap at 0 included) against the
+    # first slot's INTCON write and host INTCON writes, both program-memory timings (a
+    # run-time parameter: the same build).
     dict(name="core_irq_halted_banks1", toplevel="tb_overseer_seq",
          test_module="test_core_irq_halted", sources=HARNESS, parameters=core_parameters(1),
          seed=208, timeout_s=600),

@@ -222,12 +222,13 @@ class CoreBench:
         for address, word in enumerate(image):
             memory[address].value = word
 
-    async def release_reset(self, image, boot_halt):
+    async def release_reset(self, image, boot_halt, irq_level=0):
         """Block reset with the program preloaded, released between two clock edges; the
         records of the previous run are cleared. Returns the model after the block reset
         and the time rst_n rose. Clock 0 of the RAM initialization starts at the edge
-        RESET_SYNC_EDGES after it."""
+        RESET_SYNC_EDGES after it. irq_level: the pins held through the reset."""
         await self.enter_reset()
+        self.set_irq(irq_level)
         self.load_program(image)
         self.dut.boot_halt.value = boot_halt
         await FallingEdge(self.dut.clk)
@@ -245,18 +246,27 @@ class CoreBench:
         self.dut.rst_n.value = 1
         return model, get_sim_time("ps")
 
-    async def reset_with_program(self, image, ram=None, boot_halt=0):
+    async def reset_with_program(self, image, ram=None, boot_halt=0, during_init=None,
+                                 irq_level=0):
         """Block reset with the program preloaded; returns the model. The RAM initialization
         clears every byte, and the first fetch (strap 0) must come in the clock right after
         it; the RAM image, when given, is deposited once the initialization is over (in the
         Q2 clock of the first instruction, before its Q3 read), and the model takes the
         same image.
         With boot_halt = 0 the core runs: the first fetch sets the clock grid (model clock
-        0)."""
-        model, release_ps = await self.release_reset(image, boot_halt)
+        0). during_init (strap 0 only): a coroutine function started right after the release
+        with the grid set where the first fetch is due, so that it acts in the clocks of the
+        initialization (model clocks -RAM_BANKS x 128 .. -1). irq_level: the pins held
+        through the reset."""
+        model, release_ps = await self.release_reset(image, boot_halt, irq_level)
         # Rising edge that starts clock D = RAM_BANKS x 128 after the block reset's release.
         first_fetch_edge = RESET_SYNC_EDGES + self.init_clocks
         first_fetch_ps = release_ps + (first_fetch_edge - 0.5) * CLOCK_PS
+        if during_init is not None:
+            if boot_halt:
+                raise ValueError("during_init is for the strap at 0")
+            self.origin_ps = int(first_fetch_ps)
+            cocotb.start_soon(during_init())
         if boot_halt:
             await Timer(int(first_fetch_ps - release_ps) + BOOT_HALT_WATCH * CLOCK_PS,
                         unit="ps")

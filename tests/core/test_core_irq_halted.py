@@ -5,7 +5,10 @@ clocks and the core compared with the model slot by slot. The expected flag of e
 also stated from the specification: a set in an earlier, completed slot is cleared by a
 plain INTCON write; a set at the halting boundary, while halted, at the edge ending the
 request clock or in the write's own slot is kept; a host REG_WRITE of INTCON replaces IF,
-ORing in only a set at its own edge."""
+ORing in only a set at its own edge. With the strap at 0, sets made since the block reset
+(during the RAM initialization, while the core is halted by it) read 1 before the first
+slot and are cleared by an INTCON write of the second slot; the first slot, at 0x000 with
+BANK 0, cannot write INTCON."""
 
 import cocotb
 from cocotb.triggers import ReadOnly
@@ -91,8 +94,9 @@ class Failures:
     """Mismatches of a sweep, collected so that the test reports every failing case (each
     case starts from a block reset), then fails if there is any."""
 
-    def __init__(self, log):
+    def __init__(self, log, case_name="IF0 from halted clock +offset"):
         self.log = log
+        self.case_name = case_name
         self.cases = {}
 
     def record(self, group, offset, error):
@@ -100,9 +104,9 @@ class Failures:
         self.cases.setdefault(group, []).append(offset)
 
     def check(self):
-        summary = "; ".join(f"{group}: offsets {offsets}" for group, offsets in
+        summary = "; ".join(f"{group}: {offsets}" for group, offsets in
                             self.cases.items())
-        assert not self.cases, f"failing cases (IF0 from halted clock +offset): {summary}"
+        assert not self.cases, f"failing cases ({self.case_name}): {summary}"
 
 
 def check_expected(model, after_write, expected, name):
@@ -255,3 +259,110 @@ async def due_case(bench, image, symbols, offset, name):
     if expected and (model.intreg, model.mmio[1]) != (expected[0] + 1, 0x10 | IF0):
         raise CoreMismatch(f"{name}: model IntReg {model.intreg:#x}, MMIO 23 "
                            f"{model.mmio[1]:#04x}")
+
+
+# -- strap 0: the first slot after a block reset ----------------------------------------------
+# The second instruction after a block reset with the strap at 0 (the first is MOVLB 16: BANK
+# is 0 after the reset, so f is RAM and the first slot cannot write INTCON), and the flags the
+# specification leaves in MMIO 22 for a set kept and for a set made before the second slot.
+BOOT_CASES = {
+    "CLRF": ("CLRF 0x12", IF0, 0x00),
+    "MOVWF": ("MOVWF 0x12", IF0, 0x00),  # W = 0 after the reset
+    "BCF": ("BCF 0x12, 1", IF0, IF0),  # read in Q3: IF0 read as 1 is written back
+    "NOP": ("NOP", IF0, IF0),  # no write: the program reads what the edges set
+}
+# The second slot's window opens at the boundary ending the first slot, the edge starting
+# model clock 4 (clock 0 is the first Q1): a pin first raised in clock 1 or later sets IF0 in
+# the window, an earlier one in the first slot or during the initialization.
+SECOND_WINDOW_RISE = 1
+LAST_RISE = 7  # IF0 visible by the Q3 read of INTCON in the third slot
+
+
+def boot_image(second):
+    word = assemble_with_symbols(f"        {second}\n")[0][0]
+    return case_image("boot_if", SECOND_WORD=word)
+
+
+def boot_rises(init_clocks):
+    """Pin rise clocks (model clocks): the first clocks of the initialization, its middle,
+    the last eight clocks before the first Q1 and every clock of the first two slots."""
+    return sorted({-init_clocks, -init_clocks + 1, -init_clocks + 2, -init_clocks // 2}
+                  | set(range(-8, LAST_RISE + 1)))
+
+
+def reg_view_byte(bench, index):
+    return (bench.dbg.reg_view.value.to_unsigned() >> (8 * index)) & 0xFF
+
+
+async def boot_case(bench, case, rise, held, name):
+    """Block reset with the strap at 0: IRQ0 raised in model clock `rise` (None: no edge)
+    or held high through the reset. Checks the host's view of INTCON (reg_view, what a
+    REG_READ of INTCON returns) and the core's INTCON in the last clock of the
+    initialization, then runs the program against the model and checks MMIO 22 against the
+    specification."""
+    second, kept, cleared = BOOT_CASES[case]
+    image, _symbols = boot_image(second)
+    init = bench.init_clocks
+    seen = {}
+
+    async def during_init():
+        if rise is not None:
+            cocotb.start_soon(raise_pin(bench, rise))
+        await bench.wait_clock(-1)
+        await ReadOnly()
+        seen["view"] = reg_view_byte(bench, fm.DbgRegIntcon)
+        seen["intcon"] = bench.registers()["intcon"]
+        seen["halted"] = int(bench.dut.core_halted.value)
+
+    model = await bench.reset_with_program(image, during_init=during_init, irq_level=held)
+    if held:
+        # The synchronizer leaves the reset at 0 and sees the pin high: one set early in the
+        # initialization (the specification fixes no clock; any before the first Q1 fits).
+        model.add_irq_edge(0, -init)
+    elif rise is not None:
+        model.add_irq_edge(0, rise)
+    if "view" not in seen:
+        raise CoreMismatch(f"{name}: the initialization's last clock was not observed")
+    set_by_init = IF0 * (held or (rise is not None and rise + 3 <= -1))
+    # Edges set IF while the core is halted by the initialization.
+    if (seen["view"], seen["intcon"], seen["halted"]) != (set_by_init, set_by_init, 1):
+        raise CoreMismatch(f"{name}: last initialization clock: INTCON reg_view "
+                           f"{seen['view']:#04x}, core {seen['intcon']:#04x}, core_halted "
+                           f"{seen['halted']}; the specification {set_by_init:#04x}, halted")
+    await bench.run_lockstep(model, name=name)
+    if rise is None and not held:
+        expected = 0x00
+    elif held or rise < SECOND_WINDOW_RISE:
+        expected = cleared
+    else:
+        expected = kept
+    if model.mmio[0] != expected:
+        raise CoreMismatch(f"{name}: model MMIO 22 = {model.mmio[0]:#04x}, the specification "
+                           f"{expected:#04x}")
+
+
+@cocotb.test()
+async def test_sets_since_reset_with_strap_0(dut):
+    """Strap 0, IRQ0 raised in the first initialization clocks, its middle, the last eight
+    clocks before the first Q1 and every clock of the first two slots, or held through the
+    reset, or no edge. A set made during the initialization reads 1 in reg_view and in the
+    core's INTCON in its last clock. The first slot is MOVLB 16 (BANK is 0 after the reset,
+    so no instruction at 0x000 reaches INTCON and the first slot's keeping of the sets since
+    the reset is not observable by a program); the second slot's CLRF or MOVWF of INTCON
+    clears every set made before its own window (during the initialization and in the first
+    slot up to the edge starting its Q4) and keeps the rest; a BCF of IF1 or a NOP there
+    leaves IF0 set. The program stores INTCON to MMIO 22."""
+    bench = await started(dut)
+    failures = Failures(dut._log, "IRQ0")
+    for case in BOOT_CASES:
+        for rise in [None, "held"] + boot_rises(bench.init_clocks):
+            held = int(rise == "held")
+            pin_rise = None if held else rise
+            label = "held through the reset" if held else (
+                "no edge" if rise is None else f"raised in clock {rise:+d}")
+            name = f"strap 0, MOVLB then {case}, IRQ0 {label}"
+            try:
+                await boot_case(bench, case, pin_rise, held, name)
+            except CoreMismatch as error:
+                failures.record(case, label, error)
+    failures.check()
