@@ -24,17 +24,17 @@ core sets IFn at the clock edge after the synchronized level first reads 1::
    IFn           __________________________/~~~~~~~~~~~~~    set at e3
 
 * An IF set by hardware in the slot of an INTCON write is never lost to that
-  write. The IF bits written at the edge ending Q4 are ORed with every
-  hardware set of the slot: the sets at the edges from the boundary that
-  starts the slot's Q1 up to and including the edge of the write. A set at a
-  boundary is therefore kept against both the write at that edge and the
-  write of the following slot. A flag may so stay set against a BCF or CLRF
-  in the same slot; the ISR then sees it again (a real edge), which is safe,
-  where losing it would not be. For a slot started by RUN or STEP, the edge
-  that ends the request clock plays the boundary's part: a set there, or
-  while halted, is kept. The first slot after a block reset with the strap
-  at 0 keeps the sets made since the reset. A REG_WRITE of INTCON replaces
-  IF; only a set at the edge of the write is ORed in.
+  write. The IF bits
+  written at the edge ending Q4 are ORed with every hardware set of the slot:
+  the sets at the edges from the boundary that starts the slot's Q1 up to and
+  including the edge of the write. A set at a boundary is therefore kept
+  against both the write at that edge and the write of the following slot.
+  A flag may so stay set against a BCF or CLRF in the same slot; the ISR then
+  sees it again (a real edge), which is safe, where losing it would not be.
+  For a slot started by RUN or STEP, the edge that ends the request clock
+  plays the boundary's part: a set there, or while halted, is kept. A
+  REG_WRITE of INTCON replaces IF; only a set at the edge of the write is
+  ORed in.
 * Edges keep setting IF while the core is halted, stepping or faulted.
 * The synchronizer resets to 0: a pin held high through a block reset sets
   its IF once after reset. A core reset (RESET_CORE) clears INTCON and does
