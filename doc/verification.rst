@@ -158,7 +158,8 @@ and ``_sync``                   RAM_BANKS 1, asynchronous     boundary to the wr
                                 and synchronous ROM           slot against MOVWF, CLRF and BCF INTCON; a host
                                                               REG_WRITE of INTCON (earlier sets replaced, a set
                                                               at its edge kept); entry due at the write's
-                                                              boundary
+                                                              boundary; edges during the RAM initialization
+                                                              (strap 0) kept, cleared by a later slot's write
 ``core_control_banks2``         ``tb_overseer_seq``           halt, run, step, core reset in each phase; halt
                                                               on a skip; PCL racing a halt; faults; run and
                                                               step during the RAM initialization
