@@ -159,7 +159,7 @@ and ``_sync``                   RAM_BANKS 1, asynchronous     boundary to the wr
                                                               REG_WRITE of INTCON (earlier sets replaced, a set
                                                               at its edge kept); entry due at the write's
                                                               boundary; edges during the RAM initialization
-                                                              (strap 0) kept, cleared by a later slot's write
+                                                              (strap 0) set IF, cleared by a later slot's write
 ``core_control_banks2``         ``tb_overseer_seq``           halt, run, step, core reset in each phase; halt
                                                               on a skip; PCL racing a halt; faults; run and
                                                               step during the RAM initialization
