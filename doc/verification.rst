@@ -1234,9 +1234,9 @@ the netlist's RAM is not read directly.
 Sign-off
 ========
 
-Release 1.0 figures of ``overseer_seq_top`` at ``RAM_BANKS`` = 2, each from
-the make target named (the coverage, formal and mutation figures of this
-commit, the companion blocks included, are in the README):
+Figures of ``overseer_seq_top`` at ``RAM_BANKS`` = 2 on this commit's RTL,
+each from the make target named (the coverage, formal and mutation figures,
+the companion blocks included, are in the README):
 
 ======================================  ===============================================  ====================
 figure                                  measured                                         make target
@@ -1244,14 +1244,10 @@ figure                                  measured                                
 clocks per instruction                  4 for every class, 9.216 MIPS                    ``make test``
 halt latency                            at most 4 clocks; HALT frame end to request 2    ``make test``
 glitch target                           1000 of 1000 frames, 0 corrupted executed        ``make test``
-coverage                                lines 99.9 %, branches 99.4 %, 48 of 48 points   ``make coverage``
-formal                                  17 of 17 tasks PASS                              ``make formal``
-mutants                                 27 killed, 1 equivalent, 2 waived, 0 survived    ``make mutants``
-mutants, companion blocks               10 of 10 killed                                  ``make mutants``
-slow corner setup / hold slack          +5.384 ns / +0.715 ns at 27.127 ns               ``make pnr``
-fast corner setup / hold slack          +18.521 ns / +0.219 ns                           ``make pnr``
-routing                                 15,769 of 15,769 nets, 0 DRC, 0 antenna          ``make pnr``
-area                                    211,838 um^2 of cells, 24,329 instances          ``make pnr``
+slow corner setup / hold slack          +6.883 ns / +0.708 ns at 27.127 ns               ``make pnr``
+fast corner setup / hold slack          +18.448 ns / +0.215 ns                           ``make pnr``
+routing                                 15,695 of 15,695 nets, 0 DRC, 0 antenna          ``make pnr``
+area                                    211,539 um^2 of cells, 24,269 instances          ``make pnr``
 gate-level test from X                  passes on the synthesized netlist                ``make gls``
 ======================================  ===============================================  ====================
 
@@ -1343,11 +1339,6 @@ today that file lists none.
        one-hour limit
      - the netlist of two sequencers runs slowly in Icarus; the sequencer's
        own gate-level test passes
-   * - the sequencer was not laid out again with the per-block flow
-       (``make pnr BLOCK=seq``, ``flow/common.mk`` and ``flow/seq/``): its
-       layout figures are those of release 1.0
-     - the settings and constraints moved to those files unchanged, and the
-       sequencer's RTL has not changed; a re-run was stopped before its end
    * - the companion blocks' gate-level tests ran on their layouts'
        synthesized netlists (``1_2_yosys.v``), not on the routed ones
      - as for the sequencer: function from X at gate level, timing signed off
@@ -1419,10 +1410,11 @@ today that file lists none.
        or a mux select can land in either class
      - the rules are in ``scripts/mutants.py`` so that the draw can be made
        again without a hand-made list
-   * - ``make gls`` passes on the flow's synthesized netlist of the release
-       RTL (15,313 cells, synthesis step only): 3,168 flops known after reset,
-       then INFO, PROG_WRITE, RUN, the MMIO writes, HALT and STATUS; 7.7 ms of
-       block time in 165 s. Not run on a routed netlist (``6_final.v``)
+   * - ``make gls`` passes on the flow's synthesized netlist of this
+       commit's RTL (15,274 cells, synthesis step only): 3,168 flops known
+       after reset, then INFO, PROG_WRITE, RUN, the MMIO writes, HALT and
+       STATUS; 7.7 ms of block time in 198 s. Not run on a routed netlist
+       (``6_final.v``)
      - before the ``uart_rx`` change below, the same netlist step gave 15,416
        cells in which ``u_uart_rx.vote_count_q[2]`` stayed X after reset, and
        the first INFO got no response; the flop probe of ``make gls`` stops

@@ -25,11 +25,10 @@ below.
 ## Release 1.0 status
 
 Release 1.0 of the sequencer: every feature of the specification is in the
-RTL and tested, and every release figure below meets its target. The
-sequencer's RTL has not changed since release 1.0; the layout figures are
-those of its release 1.0 layout (`make pnr`, now `make pnr BLOCK=seq`, not
-laid out again this release), the other figures were measured again on this
-commit by the make target named beside them. The known-issues list at the end
+RTL and tested, and every release figure below meets its target. Every
+figure was measured on this commit's RTL by the make target named beside it,
+the layout by `make pnr BLOCK=seq` and the gate-level test by `make gls` on
+that layout's synthesized netlist. The known-issues list at the end
 of `doc/verification.rst` names no data corruption and no hang; what it lists
 are test gaps and documented limits.
 
@@ -39,11 +38,11 @@ are test gaps and documented limits.
 | halt latency | within one instruction | at most 4 clocks from the request (Q1 4, Q2 3, Q3 2, Q4 1); HALT frame end to request at most 2 clocks | `make test` (`core_control_banks2`, `top_halt_latency`, `top_halt_banks16_sync`) |
 | glitch target | >= 99 % of frames with glitches up to 3/16 bit received, no corrupted frame executed | 1000 of 1000 frames (100 %), 0 corrupted frames executed, `BAUD_DIV` 20 | `make test` (`top_glitch_a` .. `d`) |
 | baud tolerance | +/-2 % | 265 of 265 characters at -2.01 % and at +2.00 % | `make test` (`uart_rx`) |
-| setup / hold slack, slow corner (ss, 100 C, 1.60 V) | >= 0 at 27.127 ns | +5.384 ns / +0.715 ns | `make pnr` (`make pnr-report`), release 1.0 layout |
-| setup / hold slack, fast corner (ff, -40 C, 1.95 V) | >= 0 at 27.127 ns | +18.521 ns / +0.219 ns | `make pnr` (`make pnr-report`), release 1.0 layout |
-| routing | every net routed, no DRC or antenna violation | 15,769 of 15,769 nets, 0 DRC, 0 antenna | `make pnr` (`make pnr-report`), release 1.0 layout |
-| area, cells | - | 211,838 um^2 of standard cells (24,329 instances with taps, fill and diodes; 15,313 cells after synthesis) on a 808.9 x 808.9 um die | `make pnr` (`make pnr-report`), release 1.0 layout |
-| gate-level test | netlist from X: control outputs known after reset, INFO, PROG_WRITE + RUN, MMIO write on the pins, HALT, STATUS | passes on a fresh synthesis of the unchanged RTL: 864 flops and the 2,304 RAM flops known after reset | `make gls` |
+| setup / hold slack, slow corner (ss, 100 C, 1.60 V) | >= 0 at 27.127 ns | +6.883 ns / +0.708 ns | `make pnr BLOCK=seq` (`make pnr-report`) |
+| setup / hold slack, fast corner (ff, -40 C, 1.95 V) | >= 0 at 27.127 ns | +18.448 ns / +0.215 ns | `make pnr BLOCK=seq` (`make pnr-report`) |
+| routing | every net routed, no DRC or antenna violation | 15,695 of 15,695 nets, 0 DRC, 0 antenna | `make pnr BLOCK=seq` (`make pnr-report`) |
+| area, cells | - | 211,539 um^2 of standard cells (24,269 instances with taps, fill and diodes; 15,274 cells after synthesis) on a 808.8 x 808.8 um die | `make pnr BLOCK=seq` (`make pnr-report`) |
+| gate-level test | netlist from X: control outputs known after reset, INFO, PROG_WRITE + RUN, MMIO write on the pins, HALT, STATUS | passes on the layout's synthesized netlist: 864 flops known 8 clocks and the 2,304 RAM flops 266 clocks after reset; 7.7 ms of block time in 198 s | `make gls` |
 
 ## Release 1.1 and 1.2 status: the companion blocks
 
@@ -60,14 +59,22 @@ router DRC or antenna violation.
 
 | block (`BLOCK`) | cells (instances with taps, fill, diodes) | cell area / die, um^2 | slow corner slack, ns | fast corner slack, ns | nets routed, DRC, antenna | gate-level (`make gls`) |
 |---|---|---|---|---|---|---|
-| `mmio_bridge` | 434 | 3,259 / 11,399 | +12.175 / +0.716 | +13.078 / +0.219 | 393 of 393, 0, 0 | passes, 44 flops known after reset |
-| `overseer_wdt` (`wdt`) | 3,515 | 24,682 / 83,625 | +8.218 / +0.705 | +11.735 / +0.215 | 2,628 of 2,628, 0, 0 | passes, 410 flops known |
+| `mmio_bridge` | 434 | 3,259 / 11,399 | +2.542 / +0.716 | +5.382 / +0.219 | 393 of 393, 0, 0 | passes, 44 flops known after reset |
+| `overseer_wdt` (`wdt`) | 3,180 | 23,392 / 79,501 | +8.396 / +0.710 | +11.810 / +0.217 | 2,373 of 2,373, 0, 0 | passes, 352 flops known (the start and service crossing's word register, data without reset, excepted) |
 | `overseer_icap` (`icap`) | 8,085 | 64,247 / 205,005 | +6.364 / +0.717 | +11.335 / +0.219 | 5,598 of 5,598, 0, 0 | passes, 385 flops known (the FIFO storage, unreset data, excepted) |
 | `overseer_safe_out` (`safe_out`) | 2,476 | 17,041 / 59,292 | +8.502 / +0.711 | +9.557 / +0.217 | 1,917 of 1,917, 0, 0 | passes, 245 flops known |
 | `lockstep_cmp` (`lockstep`) | 667 | 5,176 / 18,905 | +11.092 / +0.667 | +12.770 / +0.201 | 562 of 562, 0, 0 | passes, 99 flops known |
 | `overseer_seq_lockstep` (`seq_lockstep`) | not finished: the layout was still in detailed route at this commit (see the known issues); at placement 15,218 and 15,504 cells in the two copies | - | global route: setup +3.773 ns on `clk` | - | - | not finished (see the known issues) |
 | `overseer_rom_scrub` (`rom_scrub`) | 2,276 | 16,592 / 57,569 | +0.508 / +0.722 | +2.466 / +0.221 | 1,744 of 1,744, 0, 0 | passes, 256 flops known |
 | `overseer_dualch` (`dualch`, release 1.2) | 3,248 | 22,382 / 76,726 | +8.266 / +0.714 | +11.760 / +0.218 | 2,520 of 2,520, 0, 0 | passes, 325 flops known |
+
+The register port's same-clock read, from the same layouts (`make
+pnr-report`): the bridge's constraints leave it 0.250 P to its target pins
+and 0.250 P from `tgt_rdata`, at both corners, and the watchdog's and
+`lockstep_cmp`'s 0.500 P from `reg_addr` and `reg_read` to `reg_rdata`: one
+period in all. The check ran on the bridge, watchdog and `lockstep_cmp`
+layouts; the other targets' layouts were made before it and were not run
+through it (their constraints give the same 0.25 P in and out on the port).
 
 Pass-through and asynchronous paths, from the same layouts (`make
 pnr-report`): the scrubber's sequencer-to-memory path takes 2.883 ns at the
@@ -195,7 +202,7 @@ one by one:
 | `make formal` | every task of every `formal/**/*.sby` with SymbiYosys (k-induction or PDR), as many at a time as `nproc` counts cores (`FORMAL_JOBS`); fails on any status but PASS and on a file without a prove task. |
 | `make mutants` | 30 deliberate one-line RTL faults in the sequencer and 30 in the companion blocks, each applied to a copy of the tree under `build/mutants/` (`build/mutants_companion/`) and run against the tests that caught it in the last generated table, then, if it survives them, against its benches, each run ending at the first failing test (`MUTANT_JOBS` at a time, default `nproc`); writes the generated tables `doc/mutants.rst` and `doc/mutants_companion.rst`; fails on a survivor that is neither proved equivalent by `eqy` nor waived (two at most, each with its reason) and on a run that cannot be judged. |
 | `make pnr` | the stock OpenROAD flow on sky130hd for one block, `BLOCK=` `seq` (default), `mmio_bridge`, `lockstep`, `seq_lockstep`, `wdt`, `safe_out`, `icap`, `rom_scrub`, `dualch`: `flow/<block>/config.mk` (shared settings in `flow/common.mk`) and `flow/<block>/constraint.sdc` (needs `$FLOW_HOME`), then `make pnr-report BLOCK=`; `make pnr-all` runs every block in turn; outside CI. |
-| `make pnr-report` | reads a finished layout's reports (`BLOCK=`): cells, area, worst setup and hold slack at the slow and fast corners, routed nets, router DRC and antenna counts, the pair's cells per copy, the pass-through delays; fails on a missing or unreadable report section and on any missed target. |
+| `make pnr-report` | reads a finished layout's reports (`BLOCK=`): cells, area, worst setup and hold slack at the slow and fast corners, routed nets, router DRC and antenna counts, the pair's cells per copy, the pass-through delays, the register port's read budgets (master out + in + the slave's 0.5 P within one period, a slave within 0.5 P); fails on a missing or unreadable report section and on any missed target. |
 | `make gls` | one top-level test of the block's synthesized netlist (`BLOCK=`, `GLS_NETLIST`, default the flow's `1_2_yosys.v`) in Icarus with the kit's cell models, from X: every control output and every reset flop known after reset (a flop probe generated from the netlist), then one test against the block's model (for the sequencer: INFO, PROG_WRITE, RUN, MMIO writes on the pins, HALT, STATUS against the frame model); outside CI. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 
