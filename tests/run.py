@@ -280,8 +280,8 @@ def build_one(bench):
     started = time.monotonic(), children_cpu_s()
     build(bench, build_dir / "build.log")
     ended = time.monotonic(), children_cpu_s()
-    (build_dir / TIMING_FILE).write_text(
-        f"{ended[0] - started[0]:.1f} {ended[1] - started[1]:.1f}\n")
+    timing_path = Path(os.environ.get("SIM_BUILD_TIMING", build_dir / TIMING_FILE))
+    timing_path.write_text(f"{ended[0] - started[0]:.1f} {ended[1] - started[1]:.1f}\n")
 
 
 def run_one(bench):
@@ -328,19 +328,25 @@ def results_of(xml_path):
 
 
 def build_in_subprocess(bench, timeout_s):
-    """Returns None, or why the model of bench could not be built."""
+    """Returns (None, build CPU seconds), or (why the model of bench could not be built,
+    None). The times go to a file of this process's own: runs of one bench side by side in
+    one copy (make mutants) share the model's folder."""
     build_dir = build_folder(bench)
-    (build_dir / TIMING_FILE).unlink(missing_ok=True)
+    timing_path = build_dir / f"{TIMING_FILE}.{os.getpid()}"
+    timing_path.unlink(missing_ok=True)
     try:
         completed = subprocess.run([sys.executable, __file__, "--inner-build", bench.name],
                                    capture_output=True, text=True, timeout=timeout_s,
-                                   check=False)
+                                   check=False, env={**os.environ,
+                                                     "SIM_BUILD_TIMING": str(timing_path)})
     except subprocess.TimeoutExpired:
-        return f"build time-out after {timeout_s} s"
-    if completed.returncode != 0 or not (build_dir / TIMING_FILE).is_file():
+        return f"build time-out after {timeout_s} s", None
+    if completed.returncode != 0 or not timing_path.is_file():
         tail = (completed.stdout + completed.stderr)[-3000:]
-        return f"build failed (exit {completed.returncode}):\n{tail}"
-    return None
+        return f"build failed (exit {completed.returncode}):\n{tail}", None
+    cpu_s = float(timing_path.read_text().split()[1])
+    timing_path.unlink()
+    return None, cpu_s
 
 
 def run_in_subprocess(bench):
@@ -412,7 +418,8 @@ def schedule(benches, jobs, report):
                 continue
             _, folder, sharing = task
             started = time.monotonic()
-            failure = build_in_subprocess(sharing[0], max(bench.timeout_s for bench in sharing))
+            failure, cpu_s = build_in_subprocess(sharing[0],
+                                                 max(bench.timeout_s for bench in sharing))
             wall_s = time.monotonic() - started
             with condition:
                 if failure:
@@ -420,7 +427,6 @@ def schedule(benches, jobs, report):
                         report(bench, None, failure, None)
                     finished(len(sharing))
                     continue
-                cpu_s = float((folder / TIMING_FILE).read_text().split()[1])
                 build_rows.append((f"build {folder.name}", wall_s, wall_s, 0.0, cpu_s, 0.0, 0.0))
                 for bench in sharing:
                     push(bench.timeout_s, ("run", bench))
