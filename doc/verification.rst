@@ -1196,8 +1196,11 @@ above. Each fault runs its block's unit benches in turn up to the first
 failure (the watchdog's directed and clock-monitor benches, both
 input-capture benches at four channels, the scrubber with an asynchronous and
 with a synchronous memory), after they passed on an unmodified copy. No
-companion fault is waived or listed as equivalent; the script's ``eqy`` path
-reads the sequencer's top only, so it refuses a companion equivalence entry.
+companion fault is waived. A companion survivor listed as equivalent
+(``COMPANION_EQUIVALENT``, with its reason) is proved again by ``eqy`` each
+time it survives, as the sequencer's are, but on the top of its block (that of
+the first file list that names its file, e.g. ``overseer_wdt``), the clean copy
+against the faulty one.
 
 .. include:: mutants_companion.rst
 
@@ -1402,9 +1405,7 @@ today that file lists none.
        use: the input capture's four faults fell three in ``ram_1rnw_flop`` and
        one in ``icap_regs``; no fault fell in ``overseer_seq_lockstep.sv``
        (all five lockstep faults are in ``lockstep_cmp`` units)
-     - the draw guarantees four faults per block, not per unit; a companion
-       fault cannot yet be proved equivalent (the ``eqy`` path reads the
-       sequencer's top only), so a survivor there needs a test or a waiver
+     - the draw guarantees four faults per block, not per unit
    * - the control/datapath split of the mutation candidates comes from file
        and signal-name rules, not from a review of each line; a status bit
        or a mux select can land in either class

@@ -97,9 +97,20 @@ COMPANION_BENCH_OF_DIR = {"rtl/wdt/": WDT_BENCHES, "rtl/mmio_bridge/": "mmio_bri
                           "rtl/rom_scrub/": "rom_scrub_async rom_scrub_sync",
                           "rtl/dualch/": "dualch_p2"}
 # Companion survivors proved equivalent or waived (at most two), as EQUIVALENT and WAIVED.
-# proved_equivalent() reads overseer_seq_top, which holds no companion block: an entry in
-# COMPANION_EQUIVALENT needs the block's own top there first (main refuses one until then).
-COMPANION_EQUIVALENT = {}
+# eqy proves a companion fault on the top of its block (the first list that names its file).
+COMPANION_TOPS = {"rtl/wdt/wdt.f": "overseer_wdt",
+                  "rtl/mmio_bridge/mmio_bridge.f": "mmio_bridge",
+                  "rtl/icap/icap.f": "overseer_icap",
+                  "rtl/safe_out/safe_out.f": "overseer_safe_out",
+                  "rtl/lockstep/seq_lockstep.f": "overseer_seq_lockstep",
+                  "rtl/rom_scrub/rom_scrub.f": "overseer_rom_scrub",
+                  "rtl/dualch/dualch.f": "overseer_dualch"}
+COMPANION_EQUIVALENT = {
+    ("rtl/wdt/wdt_regs.sv", "status_byte                   = '0;",
+     "status_byte                   = '1;"):
+        "the default of STATUS, whose eight bits are all assigned after it (the "
+        "specification's STATUS table)",
+}
 COMPANION_WAIVED = {}
 # Faults whose unit bench misses them, by file and old text: the sharper bench that runs.
 BENCH_OVERRIDE = {
@@ -482,13 +493,20 @@ def first_spec(fault, killers):
     return None
 
 
-def proved_equivalent(folder):
-    """eqy on overseer_seq_top, the clean copy against the faulty one."""
+def proved_equivalent(folder, path):
+    """eqy on overseer_seq_top (a companion fault: on its block's top), the clean copy
+    against the faulty one."""
+    top, paths = "overseer_seq_top", listed_files()
+    if FILE_LISTS == COMPANION_LISTS:
+        file_list = next(name for name in FILE_LISTS
+                         if path in sh(["scripts/filelist.sh", name]).stdout.split())
+        top = COMPANION_TOPS[file_list]
+        paths = sh(["scripts/filelist.sh", file_list]).stdout.split()
+
     def design(root):
         # Packages and interfaces too: they are not drawn from, but the design needs them.
-        files = " ".join(str(root / path) for path in listed_files())
-        return (f"read_slang {files} --top overseer_seq_top\n"
-                "prep -top overseer_seq_top\nmemory_map\n")
+        files = " ".join(str(root / path) for path in paths)
+        return f"read_slang {files} --top {top}\nprep -top {top}\nmemory_map\n"
     config = folder / "equivalence.eqy"
     config.write_text(f"[gold]\n{design(WORK / 'clean')}\n[gate]\n{design(folder)}\n"
                       "[strategy sat]\nuse sat\ndepth 5\n")
@@ -505,7 +523,7 @@ def judge(fault, outcome):
         return "killed", note
     if verdict == "pass":
         if key in EQUIVALENT:
-            if proved_equivalent(WORK / str(fault["index"])):
+            if proved_equivalent(WORK / str(fault["index"]), fault["path"]):
                 return "equivalent", f"proved by eqy: {EQUIVALENT[key]}"
             return "SURVIVED", f"eqy did not prove it equivalent ({EQUIVALENT[key]})"
         if key in WAIVED:
@@ -575,9 +593,6 @@ def main():
         PER_CLASS, BENCH_OF = COMPANION_PER_CLASS, COMPANION_BENCH_OF
         PER_BLOCK_CLASS = COMPANION_PER_BLOCK_CLASS
         EQUIVALENT, WAIVED = COMPANION_EQUIVALENT, COMPANION_WAIVED
-        if EQUIVALENT:
-            sys.exit("mutants: eqy reads overseer_seq_top only; no companion fault can be "
-                     "proved equivalent with it")
         BENCH_OF_DIR.update(COMPANION_BENCH_OF_DIR)
         TABLE, WORK = REPO / "doc" / "mutants_companion.rst", REPO / "build" / "mutants_companion"
     faults = draw()
