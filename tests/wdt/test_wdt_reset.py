@@ -177,6 +177,20 @@ async def pulse(env, pins, fall, rise):
         getattr(env.dut, name).value = 1
 
 
+async def cut_by_rst_n(env, kind, acting, fall, rise, label):
+    """Pulse rst_n alone from fall to rise across an event of kind acted on at wdt_clk edge
+    acting: (in flight, the outcomes to check). An event still in flight at the fall may be
+    delivered or dropped (Resets), so both models are offered."""
+    models = {"delivered": env.model}
+    in_flight = fall < env.model.edge_time(acting)
+    if in_flight:
+        models["dropped"] = without_event(env.model, kind, acting)
+    outcomes = Outcomes(env, models, label)
+    await pulse(env, ("rst_n",), fall, rise)
+    outcomes.reset(("clk",), fall, rise)
+    return in_flight, outcomes
+
+
 class Rounds:
     """A sweep's rounds: each runs on a fresh bench, stopped after it whatever happened; a
     round that fails is recorded and the sweep goes on, and the test fails at the end
@@ -247,14 +261,8 @@ async def start_cut_by_rst_n(dut):
         fall = pin_time(env, load + CLK_PERIOD // 2 + d * CLK_PERIOD)
         rise = pin_time(env, fall + (env.wdt_clocks_in_clk(3) + 4) * CLK_PERIOD)
         label = f"ratio {ratio}, d {d}"
-        models = {"delivered": env.model}
-        in_flight = fall < env.model.edge_time(acting)
-        if in_flight:
-            models["dropped"] = without_event(env.model, "start", acting)
+        in_flight, outcomes = await cut_by_rst_n(env, "start", acting, fall, rise, label)
         kinds["in flight" if in_flight else "after delivery"] += 1
-        outcomes = Outcomes(env, models, label)
-        await pulse(env, ("rst_n",), fall, rise)
-        outcomes.reset(("clk",), fall, rise)
         earliest = acting + (START_CONFIG.closed + START_CONFIG.open_ticks) * (
             START_CONFIG.prescale + 1)
         await wait_edge(env, earliest + wm.ResetPulseCycles + 4)
@@ -370,14 +378,8 @@ async def service_cut_by_short_rst_n(dut):
         rise = pin_time(env, fall + width)
         assert rise - fall < CLK_PERIOD
         label = f"ratio 1/{1 / ratio:.1f}, rst_n low {fall - load}..{rise - load} ps"
-        models = {"delivered": env.model}
-        in_flight = fall < env.model.edge_time(acting)
-        if in_flight:
-            models["dropped"] = without_event(env.model, "service", acting)
+        in_flight, outcomes = await cut_by_rst_n(env, "service", acting, fall, rise, label)
         kinds["in flight" if in_flight else "after delivery"] += 1
-        outcomes = Outcomes(env, models, label)
-        await pulse(env, ("rst_n",), fall, rise)
-        outcomes.reset(("clk",), fall, rise)
         window = (SERVICE_CLOSED + SERVICE_OPEN) * (config.prescale + 1)
         allowed = {acting + window} | ({start + window} if in_flight else set())
         await wait_edge(env, max(allowed) + wm.ResetPulseCycles + 4)
