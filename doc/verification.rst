@@ -1327,18 +1327,22 @@ today that file lists none.
        (``taskset -c 0,1``) while layouts used the other cores: 69 min 9 s,
        rc 0, ``make test`` 2,172 s (3,107 CPU seconds), ``make mutants`` about
        36 min
-   * - the lockstep pair's layout (``make pnr BLOCK=seq_lockstep``) has no
-       finished figures: the first run was stopped in detailed route, the
-       second was still in detailed route when this commit was made
-       (19 violations left after five detailed-route iterations); its best figures are those of global route (setup slack
-       +3.773 ns on ``clk``) and of placement (15,218 and 15,504 cells in the
-       two copies)
-     - about 31,000 cells at two corners take more than an hour of detailed
-       route on this machine beside the other work; the pair is two unchanged
-       ``overseer_seq_top`` copies, each laid out clean alone in release 1.0
+   * - the lockstep pair's layout (``make pnr BLOCK=seq_lockstep``) misses
+       one target: one net with an antenna violation after the flow's two
+       post-route repair passes (``u_cmp/u_master_delay/net6266``, a met3
+       side-area ratio of 6,643 against 5,039, into a delay-line flop of the
+       comparator); every other target is met: 33,245 of 33,245 nets routed,
+       0 DRC, setup / hold +5.289 / +0.349 ns slow and +12.372 / +0.144 ns
+       fast, 15,272 and 15,462 cells in the two copies
+     - the third layout of the pair, the first to finish (the two before
+       were stopped in detailed route); a run with more repair passes or an
+       antenna margin was not made: about 31,000 cells at two corners take
+       over 90 minutes on this machine beside the other work
    * - the lockstep pair's gate-level test (``make gls BLOCK=seq_lockstep``)
-       has not run to its end: a first run passed the flop probe (4,608 flops
-       known 268 clocks after reset), INFO and PROG_WRITE, then met its own
+       has not run to its end: on this commit's netlist it passed the flop
+       probe (2,096 flops known 10 clocks and the 4,608 RAM flops 268 clocks
+       after reset) and was still in its test when this commit was made; a
+       run on the previous RTL passed INFO and PROG_WRITE, then met its own
        one-hour limit
      - the netlist of two sequencers runs slowly in Icarus; the sequencer's
        own gate-level test passes

@@ -55,7 +55,8 @@ every port with a delay, each block by `make pnr BLOCK=<block>` on this
 commit's RTL; gate-level: `make gls BLOCK=<block>` on the layout's
 synthesized netlist, from X, with the flop probe. The slack columns are
 setup / hold; the targets are >= 0 at both corners, every net routed, no
-router DRC or antenna violation.
+router DRC or antenna violation. Every block meets them but the lockstep
+pair, whose layout keeps one net with an antenna violation.
 
 | block (`BLOCK`) | cells (instances with taps, fill, diodes) | cell area / die, um^2 | slow corner slack, ns | fast corner slack, ns | nets routed, DRC, antenna | gate-level (`make gls`) |
 |---|---|---|---|---|---|---|
@@ -64,7 +65,7 @@ router DRC or antenna violation.
 | `overseer_icap` (`icap`) | 8,085 | 64,247 / 205,005 | +6.364 / +0.717 | +11.335 / +0.219 | 5,598 of 5,598, 0, 0 | passes, 385 flops known (the FIFO storage, unreset data, excepted) |
 | `overseer_safe_out` (`safe_out`) | 2,476 | 17,041 / 59,292 | +8.502 / +0.711 | +9.557 / +0.217 | 1,917 of 1,917, 0, 0 | passes, 245 flops known |
 | `lockstep_cmp` (`lockstep`) | 667 | 5,176 / 18,905 | +11.092 / +0.667 | +12.770 / +0.201 | 562 of 562, 0, 0 | passes, 99 flops known |
-| `overseer_seq_lockstep` (`seq_lockstep`) | not finished: the layout was still in detailed route at this commit (see the known issues); at placement 15,218 and 15,504 cells in the two copies | - | global route: setup +3.773 ns on `clk` | - | - | not finished (see the known issues) |
+| `overseer_seq_lockstep` (`seq_lockstep`) | 51,204 (15,272 and 15,462 cells in the two copies) | 440,459 / 1,334,670 | +5.289 / +0.349 | +12.372 / +0.144 | 33,245 of 33,245, 0, **1: target missed** (see the known issues) | flop probe passes (2,096 flops known 10 clocks and the 4,608 RAM flops 268 clocks after reset); the test after it not run to its end (see the known issues) |
 | `overseer_rom_scrub` (`rom_scrub`) | 2,276 | 16,592 / 57,569 | +0.508 / +0.722 | +2.466 / +0.221 | 1,744 of 1,744, 0, 0 | passes, 256 flops known |
 | `overseer_dualch` (`dualch`, release 1.2) | 3,248 | 22,382 / 76,726 | +8.266 / +0.714 | +11.760 / +0.218 | 2,520 of 2,520, 0, 0 | passes, 325 flops known |
 
@@ -98,8 +99,8 @@ in the clock after a channel leaves OK (`dualch_*`).
 
 | figure | target (specification) | measured | make target |
 |---|---|---|---|
-| coverage | 90 % of lines and branches, every cover point | sequencer and companion blocks together: lines 2,441 of 2,442, branches 1,100 of 1,104 (99.6 %); every file at least 99.1 % / 96.6 % (`frame_rx`), every companion file 100 % / 100 %; 48 of 48 cover points hit; 17 exclusions with reasons | `make coverage` |
-| formal | complete proofs of the key control properties | 28 of 28 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
+| coverage | 90 % of lines and branches, every cover point | sequencer and companion blocks together: lines 2,442 of 2,443, branches 1,102 of 1,106 (99.6 %); every file at least 99.1 % / 96.6 % (`frame_rx`), every companion file 100 % / 100 %; 48 of 48 cover points hit; 17 exclusions with reasons | `make coverage` |
+| formal | complete proofs of the key control properties | 30 of 30 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
 | mutants, sequencer | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by `eqy`, 2 waived with reasons, 0 survived | `make mutants` |
 | mutants, companion blocks | 30 one-line faults over the companion blocks, at least four a block, at most two waived | 29 killed, 1 proved equivalent by `eqy` on its block's top (the watchdog's STATUS default), none waived (15 control, 15 datapath, at least four in each of the seven blocks) | `make mutants` |
 | CI time | 8 cores: ten minutes for `lint test elab`, thirty in all; 2 cores (`taskset -c 0,1`): 75 minutes | 2 cores: `.ci/run` 69 min 9 s on a clean clone with an empty HOME (`make test` 2,172 s, `make mutants` about 36 min); 8 cores: not measured on an idle machine this time, about 8 min for `lint test elab` and 20 min in all estimated from the CPU seconds | `.ci/run` |
