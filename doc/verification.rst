@@ -1338,14 +1338,6 @@ today that file lists none.
        were stopped in detailed route); a run with more repair passes or an
        antenna margin was not made: about 31,000 cells at two corners take
        over 90 minutes on this machine beside the other work
-   * - the lockstep pair's gate-level test (``make gls BLOCK=seq_lockstep``)
-       has not run to its end: on this commit's netlist it passed the flop
-       probe (2,096 flops known 10 clocks and the 4,608 RAM flops 268 clocks
-       after reset) and was still in its test when this commit was made; a
-       run on the previous RTL passed INFO and PROG_WRITE, then met its own
-       one-hour limit
-     - the netlist of two sequencers runs slowly in Icarus; the sequencer's
-       own gate-level test passes
    * - the companion blocks' gate-level tests ran on their layouts'
        synthesized netlists (``1_2_yosys.v``), not on the routed ones
      - as for the sequencer: function from X at gate level, timing signed off

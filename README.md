@@ -65,7 +65,7 @@ pair, whose layout keeps one net with an antenna violation.
 | `overseer_icap` (`icap`) | 8,085 | 64,247 / 205,005 | +6.364 / +0.717 | +11.335 / +0.219 | 5,598 of 5,598, 0, 0 | passes, 385 flops known (the FIFO storage, unreset data, excepted) |
 | `overseer_safe_out` (`safe_out`) | 2,476 | 17,041 / 59,292 | +8.502 / +0.711 | +9.557 / +0.217 | 1,917 of 1,917, 0, 0 | passes, 245 flops known |
 | `lockstep_cmp` (`lockstep`) | 667 | 5,176 / 18,905 | +11.092 / +0.667 | +12.770 / +0.201 | 562 of 562, 0, 0 | passes, 99 flops known |
-| `overseer_seq_lockstep` (`seq_lockstep`) | 51,204 (15,272 and 15,462 cells in the two copies) | 440,459 / 1,334,670 | +5.289 / +0.349 | +12.372 / +0.144 | 33,245 of 33,245, 0, **1: target missed** (see the known issues) | flop probe passes (2,096 flops known 10 clocks and the 4,608 RAM flops 268 clocks after reset); the test after it not run to its end (see the known issues) |
+| `overseer_seq_lockstep` (`seq_lockstep`) | 51,204 (15,272 and 15,462 cells in the two copies) | 440,459 / 1,334,670 | +5.289 / +0.349 | +12.372 / +0.144 | 33,245 of 33,245, 0, **1: target missed** (see the known issues) | passes, 2,096 flops known 10 clocks and the 4,608 RAM flops 268 clocks after reset; 7.7 ms of block time in 779 s |
 | `overseer_rom_scrub` (`rom_scrub`) | 2,276 | 16,592 / 57,569 | +0.508 / +0.722 | +2.466 / +0.221 | 1,744 of 1,744, 0, 0 | passes, 256 flops known |
 | `overseer_dualch` (`dualch`, release 1.2) | 3,248 | 22,382 / 76,726 | +8.266 / +0.714 | +11.760 / +0.218 | 2,520 of 2,520, 0, 0 | passes, 325 flops known |
 
