@@ -1127,10 +1127,11 @@ runs ``make lint test elab coverage formal mutants`` (``coverage`` after
 ``test``, whose data it reads; every target with as many jobs as ``nproc``
 counts cores), aiming
 at ten minutes for ``lint test elab`` and thirty in all on 8 cores, and at
-75 minutes on 2. Measured on a clean clone of this commit's tree pinned to two
-CPUs (``taskset -c 0,1``): 69 min 9 s in all, of which ``make test`` 2,172 s
-and ``make mutants`` about 36 minutes (the README gives the rest; the 8-core
-figure is an estimate, see the known issues).
+75 minutes on 2. Measured on clean clones with an empty HOME: pinned to two
+CPUs (``taskset -c 0,1``) 47 min 39 s in all, of which ``make test`` 1,356 s
+and ``make mutants`` about 22.5 minutes; on 8 CPUs 8 min 21 s for ``lint
+test elab`` and 22 min 41 s in all, beside a running layout (the README
+gives the rest).
 
 Mutation faults
 ===============
@@ -1320,13 +1321,11 @@ today that file lists none.
      - the frame model keeps no clock; the core benches
        (``core_irq_halted_banks1*``) place the edge at every clock, the host
        write's own included, through the debug port
-   * - the 8-core time of ``.ci/run`` was not measured on an idle machine
-       for this commit: about 8 minutes for ``make lint test elab`` and 20 in
-       all are estimated from the CPU seconds of the 2-core run
-     - the one clean-clone run of this commit was pinned to two CPUs
-       (``taskset -c 0,1``) while layouts used the other cores: 69 min 9 s,
-       rc 0, ``make test`` 2,172 s (3,107 CPU seconds), ``make mutants`` about
-       36 min
+   * - the CI times of ``.ci/run`` were not measured on an idle machine:
+       8 min 21 s for ``make lint test elab`` and 22 min 41 s in all on 8
+       CPUs, 47 min 39 s pinned to two
+     - the lockstep pair's detailed route ran beside the 8-CPU run, and its
+       gate-level test beside the first part of the 2-CPU run
    * - the lockstep pair's layout (``make pnr BLOCK=seq_lockstep``) misses
        one target: one net with an antenna violation after the flow's two
        post-route repair passes (``u_cmp/u_master_delay/net6266``, a met3

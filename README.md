@@ -103,7 +103,7 @@ in the clock after a channel leaves OK (`dualch_*`).
 | formal | complete proofs of the key control properties | 30 of 30 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
 | mutants, sequencer | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by `eqy`, 2 waived with reasons, 0 survived | `make mutants` |
 | mutants, companion blocks | 30 one-line faults over the companion blocks, at least four a block, at most two waived | 29 killed, 1 proved equivalent by `eqy` on its block's top (the watchdog's STATUS default), none waived (15 control, 15 datapath, at least four in each of the seven blocks) | `make mutants` |
-| CI time | 8 cores: ten minutes for `lint test elab`, thirty in all; 2 cores (`taskset -c 0,1`): 75 minutes | 2 cores: `.ci/run` 69 min 9 s on a clean clone with an empty HOME (`make test` 2,172 s, `make mutants` about 36 min); 8 cores: not measured on an idle machine this time, about 8 min for `lint test elab` and 20 min in all estimated from the CPU seconds | `.ci/run` |
+| CI time | 8 cores: ten minutes for `lint test elab`, thirty in all; 2 cores (`taskset -c 0,1`): 75 minutes | 2 cores: `.ci/run` 47 min 39 s on a clean clone with an empty HOME (`make test` 1,356 s, `make mutants` about 22.5 min); 8 cores, beside a running layout: 8 min 21 s for `lint test elab`, 22 min 41 s in all | `.ci/run` |
 
 ## What works
 
@@ -207,17 +207,18 @@ one by one:
 | `make gls` | one top-level test of the block's synthesized netlist (`BLOCK=`, `GLS_NETLIST`, default the flow's `1_2_yosys.v`) in Icarus with the kit's cell models, from X: every control output and every reset flop known after reset (a flop probe generated from the netlist), then one test against the block's model (for the sequencer: INFO, PROG_WRITE, RUN, MMIO writes on the pins, HALT, STATUS against the frame model); outside CI. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 
-CI time. `.ci/run` on a clean clone of this commit's tree, with an empty
-HOME, pinned to two CPUs (`taskset -c 0,1`) on this 8-core machine while
-layouts ran on other cores, on 2026-12-19: 69 min 9 s (rc 0). Of that, about
-1 min for the venv and `make lint`, `make test` 2,172 s (74 benches on 40
-model builds, 3,107 CPU seconds, 1,048 of them builds), `make elab` 38 s,
-`make coverage` 6 s, `make formal` 84 s (28 tasks) and `make mutants`
-about 36 min (30 sequencer and 30 companion faults, 2 jobs). The 8-core time
-was not measured on an idle machine this time: from the same CPU seconds,
-`make lint test elab` comes to about 8 minutes and `.ci/run` to about
-20 minutes on 8 idle cores (an estimate, not a measurement). Before the build
-sharing, `make test` took 5,851 CPU seconds for 52 benches on this machine.
+CI time. `.ci/run` on clean clones with an empty HOME, on 2026-12-19, on
+this 8-core machine while a layout and a gate-level run went on beside
+them. Pinned to two CPUs (`taskset -c 0,1`): 47 min 39 s (rc 0), of which
+about half a minute for the venv and `make lint`, `make test` 1,356 s
+(80 benches on 41 model builds, 2,629 CPU seconds, 869 of them builds),
+`make elab` 34 s, `make coverage` 4 s, `make formal` about 70 s (30 tasks)
+and `make mutants` about 22.5 min (30 sequencer and 30 companion faults,
+2 jobs). On all 8 CPUs, with the lockstep pair's detailed route running
+beside it for most of the time: 22 min 41 s in all (rc 0), 8 min 21 s to the
+end of `make lint test elab` (`make test` 435 s with 8 jobs), `make mutants`
+about 14 min; not measured on an idle machine. Before the build sharing,
+`make test` took 5,851 CPU seconds for 52 benches on this machine.
 `tests/run.py` prints each bench's and each build's wall and CPU seconds and
 simulated time (also in `build/sim/timings.txt`).
 
