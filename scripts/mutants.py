@@ -498,10 +498,10 @@ def proved_equivalent(folder, path):
     against the faulty one."""
     top, paths = "overseer_seq_top", listed_files()
     if FILE_LISTS == COMPANION_LISTS:
-        file_list = next(name for name in FILE_LISTS
-                         if path in sh(["scripts/filelist.sh", name]).stdout.split())
-        top = COMPANION_TOPS[file_list]
-        paths = sh(["scripts/filelist.sh", file_list]).stdout.split()
+        top, paths = next((COMPANION_TOPS[name], listed)
+                          for name in FILE_LISTS
+                          for listed in [sh(["scripts/filelist.sh", name]).stdout.split()]
+                          if path in listed)
 
     def design(root):
         # Packages and interfaces too: they are not drawn from, but the design needs them.

@@ -82,12 +82,18 @@ def corner_slack(text, corner, check):
     return min(float(slack) for _, slack in rows)
 
 
+def setting_words(config_text, name):
+    """The words of an optional config.mk setting, a {braced} port list counted as one word;
+    None when it is not set."""
+    value = setting(config_text, name, required=False)
+    return None if value is None else re.findall(r"\{[^}]*\}|\S+", value)
+
+
 def passthrough_groups(config_text):
     """The group names of OVERSEER_PASSTHROUGH ("name {from} {to} ..."), in order."""
-    value = setting(config_text, "OVERSEER_PASSTHROUGH", required=False)
-    if value is None:
+    words = setting_words(config_text, "OVERSEER_PASSTHROUGH")
+    if words is None:
         return []
-    words = re.findall(r"\{[^}]*\}|\S+", value)
     if len(words) % 3:
         raise Unreadable("config.mk: OVERSEER_PASSTHROUGH is not name/from/to triples")
     return words[0::3]
@@ -96,10 +102,9 @@ def passthrough_groups(config_text):
 def regport_side(config_text):
     """OVERSEER_REGPORT: "master {outputs} {inputs}" or "slave {inputs} {outputs}"; the side,
     or None for a block without a register port."""
-    value = setting(config_text, "OVERSEER_REGPORT", required=False)
-    if value is None:
+    words = setting_words(config_text, "OVERSEER_REGPORT")
+    if words is None:
         return None
-    words = re.findall(r"\{[^}]*\}|\S+", value)
     if len(words) != 3 or words[0] not in ("master", "slave"):
         raise Unreadable("config.mk: OVERSEER_REGPORT is not master|slave {ports} {ports}")
     return words[0]

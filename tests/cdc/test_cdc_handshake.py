@@ -124,9 +124,7 @@ class Env:
 
     async def start(self):
         dut = self.dut
-        await Timer(1, unit="ps")
-        if now_ps() % 2 == 0:
-            await Timer(1, unit="ps")
+        await self.to_odd()
         dut.rst_n.value = 0
         dut.src_valid.value = 0
         dut.src_data.value = 0
