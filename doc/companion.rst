@@ -141,11 +141,11 @@ cdc_handshake
 
    src_clk domain                                       dst_clk domain
    src_valid --+
-   src_data ---+--> data_q ===========================> dst_data (= data_q)
+   src_data ---+--> data_q ==========================================> word_q --> dst_data
                +--> req_q --[& ~src_rst]--> sync_2ff (dst) --> req_sync --+--> ack_q
-                                                                          +--> dst_valid =
+                                                                          +--> take =
    src_busy <-- req_q | ack_sync <-- sync_2ff (src) <--[& ~dst_rst]-- ack_q     req_sync & ~ack_q
-                                                                                & ~dst_rst
+                                                                          take & ~dst_rst --> valid_q --> dst_valid
 
 * Source: ``src_valid`` in a clock with ``src_busy`` = 0 loads ``data_q``
   and raises ``req_q`` at the edge that ends that clock. ``src_valid`` while
@@ -154,42 +154,70 @@ cdc_handshake
   acknowledge is 1; ``src_busy`` = ``req_q`` or synchronized acknowledge.
   ``data_q`` changes only when ``src_busy`` = 0. ``src_valid`` while
   ``src_rst`` is 1 is not a load.
-* Destination: ``ack_q`` follows the synchronized request one clock later;
-  ``dst_valid`` is 1 for exactly one destination clock, and ``dst_data`` is
-  stable from at least one destination clock before ``dst_valid`` until the
-  handshake is over. The user acts on ``dst_valid`` at the edge that ends it.
+* Destination: the crossing *takes* a transfer at the destination edge at
+  which the synchronized request is 1 and ``ack_q`` is still 0 (take);
+  ``ack_q`` follows the synchronized request one clock later. ``dst_valid``
+  and ``dst_data`` are flops of ``dst_clk`` and change only at its edges:
+  ``valid_q`` is loaded at every edge with take and not ``dst_rst``, so
+  ``dst_valid`` is 1 for exactly one destination clock, the clock after the
+  edge that took the transfer; ``word_q`` is loaded from ``data_q`` at every
+  edge with take (whatever ``dst_rst``) and holds until the next one, so
+  ``dst_data`` is the transferred word whenever ``dst_valid`` = 1. The user
+  acts on ``dst_valid`` at the edge that ends that clock.
 * Latency, counted from the source edge that raises ``req_q``: the
-  destination acts at its third rising edge after it (a fourth if the first
-  stage goes metastable and resolves to 0). ``src_busy`` lasts at most
-  6 destination + 5 source clock periods (8 + 7 with metastability at each of
-  the four synchronizer stages).
+  destination takes the transfer at its third rising edge after it (a
+  fourth if the first stage goes metastable and resolves to 0), and the user
+  acts at the fourth (fifth). ``src_busy`` lasts at most 6 destination + 5
+  source clock periods (8 + 7 with metastability at each of the four
+  synchronizer stages).
 * Reset: ``src_rst`` and ``dst_rst`` each come from a ``reset_sync`` (asserted
   at once, released at the 2nd edge of its clock after the pin rises), both
   driven by one pin term, so that a block resets both sides whenever either
   domain is reset (see the watchdog's reset table). No minimum reset width
   and no order of the two releases is needed:
 
-  - while ``src_rst`` is 1 the destination sees no request, and while
-    ``dst_rst`` is 1 the source sees no acknowledge and ``dst_valid`` is 0,
-    from the moment the reset asserts, before any clock edge;
-  - ``req_q``, ``ack_q`` and each ``sync_2ff`` clear at their own clock's
-    edges in reset, so each half is flushed before its side leaves reset;
-  - ``data_q`` has no reset: it changes only at a load, so never under a
-    request that the destination may still sample.
+  - while ``src_rst`` is 1 the destination's synchronizer sees no request,
+    and while ``dst_rst`` is 1 the source's synchronizer sees no
+    acknowledge, from the moment the reset asserts, before any clock edge.
+    These two gates feed only a ``sync_2ff``, whose first stage is the one
+    flop made to take an asynchronous input;
+  - no destination edge at which ``dst_rst`` is 1 takes a delivery
+    (``valid_q`` loads 0 there);
+  - the reset reaches no output combinationally: ``dst_valid``, ``dst_data``
+    and ``src_busy`` are flop outputs and change only at their clock's
+    edges. A reset that asserts between two destination edges so cannot
+    change what a user that it does not reach takes at the next edge: a
+    ``dst_valid`` = 1 set before the reset asserted is taken whole there,
+    and a user that the reset reaches is cleared at that edge anyway.
+    Where the assertion falls within the setup and hold window of the edge
+    that takes a transfer, only ``valid_q`` can go metastable; it has a
+    whole destination clock to resolve before any user reads it, and
+    ``word_q``'s load does not depend on the reset;
+  - ``req_q``, ``ack_q``, ``valid_q`` and each ``sync_2ff`` clear at their
+    own clock's edges in reset, so each half is flushed before its side
+    leaves reset;
+  - ``data_q`` and ``word_q`` have no reset: ``data_q`` changes only at a
+    load, so never under a request that the destination may still sample,
+    and ``word_q`` only at a take.
 
   A transfer in flight at a reset is so delivered once, whole, or not at
-  all; a request from before a reset is never delivered after it. Until the
-  first load ``dst_data`` is undefined; the user reads it only with
+  all; a request from before a reset is never taken after it. Until the
+  first take ``dst_data`` is undefined; the user reads it only with
   ``dst_valid``.
 
 ``cdc_handshake_checker`` (bound to every instance) asserts the four-phase
-order in both clocks and the reset rules above. SymbiYosys proves, with two
-free clocks and a reset pin that falls and rises at any time, each side
-through its own ``reset_sync`` (``formal/lib``), that every load is
-delivered at most once, whole, never after a later reset, and not overtaken
-by a later load, and that the source cannot load while the destination may
-still sample the word. The clocks may stop, so the proof is of safety only:
-that a delivery comes is shown by the benches.
+order in both clocks and the reset rules above, among them that
+``dst_valid`` and ``dst_data`` change only at a ``dst_clk`` edge (an
+immediate assertion on every change of either, against the time of the last
+``dst_clk`` rising edge) and that ``dst_valid`` = 1 exactly in the clock after
+an edge with take and ``dst_rst`` = 0. SymbiYosys proves, with two free
+clocks and a reset pin that falls and rises at any time, each side through
+its own ``reset_sync`` (``formal/lib``), that every load is delivered at most
+once, whole, never taken after a later reset, and not overtaken by a later
+load, that ``dst_valid`` and ``dst_data`` change only at ``dst_clk`` edges,
+and that the source cannot load while the destination may still sample the
+word. The clocks may stop, so the proof is of safety only: that a delivery
+comes is shown by the benches.
 
 Known issues
 ============

@@ -125,15 +125,23 @@ Enable
 The comparison is enabled in clock c (COMPARING = 1) exactly when
 
 * the comparator's conditioned reset and the master's conditioned reset were
-  both 0 in each of the clocks c - ``DELAY`` .. c, and
-* the shadow's conditioned reset is 0 in clock c.
+  both 0 at each of the edges that end the clocks c - ``DELAY`` .. c - 1, and
+* the shadow's conditioned reset was 0 at the edge that ends clock c - 1.
 
-So the first compared clock is the first clock in which the delay line holds
-only master outputs from after the master's reset, and the shadow is running.
-A saturating counter of the clocks since the master's (and the comparator's)
-reset release implements the first condition. When either side enters reset,
-COMPARING falls in the first clock of that reset (for the master: before its
-last pre-reset outputs have left the delay line; they are not compared).
+A conditioned reset that asserts inside a clock is 1 at the edge that ends
+it. COMPARING is a function of two flops, with no reset term after them: a
+saturating counter of the edges since the master's (and the comparator's)
+reset, and a flag of the shadow's. So it changes only at ``clk`` edges, and a
+side's reset that asserts between two edges cannot change the next state of
+ERROR, SYNDROME or the self-test, which that reset does not reach. The first
+compared clock after the master's reset is the first clock in which the delay
+line holds only master outputs from after that reset; after the shadow's
+reset it is the shadow's second clock out of reset. When either side enters
+reset, the clock in which its reset asserts is still compared (a side's
+outputs change only at ``clk`` edges, as the sequencer's do, so in that
+clock both are still from before the reset), and COMPARING falls at the edge
+that ends it (for the master: before its last pre-reset outputs have left
+the delay line; they are not compared).
 
 A reset that reaches one side only is not a mismatch while that side is in
 reset; once comparison resumes, the sides' different states are.
@@ -244,8 +252,9 @@ Reset
 ``rst_n`` clears ERROR, SYNDROME, the self-test (ST_BUSY = 0) and every ST_*
 register, and the enable counter. The delay line is a data pipeline and is
 not reset; the enable rule never compares its contents from before a reset.
-``master_rst_n`` and ``shadow_rst_n`` affect only COMPARING; a side reset
-during a self-test abandons it (ST_ABORT).
+``master_rst_n`` and ``shadow_rst_n`` affect only COMPARING, from the edge
+that ends the clock in which they assert; a side reset during a self-test
+abandons it (ST_ABORT).
 
 overseer_seq_lockstep
 =====================
@@ -364,7 +373,7 @@ event                                                      edge
 ``pair_rst_n`` rises                                       2
 master's internal reset and the comparator's reset fall    4
 shadow's internal reset falls                              4 + ``DELAY``
-COMPARING = 1 from the clock after edge                    4 + ``DELAY``
+COMPARING = 1 from the clock after edge                    5 + ``DELAY``
 =========================================================  =====================
 
 The master therefore sees every asynchronous input two clocks later than a
@@ -480,8 +489,11 @@ a false mismatch, from random initial state; a single-flop fault forced on an ou
 of the master, in each group, is detected within the latencies above with the
 group's syndrome; a stuck output; the self-test's pass path (timing of
 ST_BUSY and ST_DONE) and its fail path (a forced stuck mismatch signal) and
-abandon path; reset in operation; the enable timing at ``DELAY`` - 1,
-``DELAY`` and ``DELAY`` + 1 clocks around the shadow's release;
+abandon path; reset in operation; ``master_rst_n`` or ``shadow_rst_n``
+falling inside a clock, with a difference present and during a self-test,
+with COMPARING checked to change only at ``clk`` edges and the clock of the
+fall still compared; the enable timing at ``DELAY`` - 1, ``DELAY`` and
+``DELAY`` + 1 clocks around the shadow's release;
 ``lockstep_cmp`` alone with other ``GROUPS`` and ``DELAY`` values. A fault
 forced on a copy's output port also trips that copy's own bound checkers; the
 pair's ``master_out`` and ``shadow_out`` structures carry each copy's outputs

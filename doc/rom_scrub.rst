@@ -130,7 +130,6 @@ In each clock, with R the value of ``rom_re`` in the previous clock (0 after
 reset)::
 
    SELECT = WANT and core_running and not rom_re and not rom_we and not R
-            and not reset
 
    WANT   = (T = Q3 and BUSY_RUN)          -- first clock of a stolen read
          or (T = Q4 and FIRST_OK)          -- second clock
@@ -138,9 +137,12 @@ reset)::
 BUSY_RUN is 1 while the pass state is RUN (`Passes`_). FIRST_OK is a flop
 loaded at every edge with (T = Q3 and SELECT): it is 1 in the second clock
 of a read whose first clock had SELECT = 1, and 0 in every other clock.
-"reset" is the block's internal reset, which is asserted as soon as
-``rst_n`` falls, without a clock, so the shim is transparent throughout its
-reset.
+The block's reset is not a term: it clears T and FIRST_OK at the first
+``clk`` edge in reset, so WANT and SELECT are 0 from that edge on, and the
+shim is transparent for the rest of its reset (`Reset`_). SELECT is so a
+function of flops and of the sequencer's outputs only, and an asynchronous
+assertion of the reset cannot change ``mem_addr`` or ``mem_re`` between two
+edges.
 
 The sequencer always wins: SELECT falls in the same clock, combinationally,
 when ``rom_re`` or ``rom_we`` is 1, in the clock after ``rom_re``, and
@@ -614,10 +616,13 @@ END is a one-word pass. Every 11-bit value is a word address of the
 Reset
 =====
 
-``rst_n`` low asserts the internal reset at once: SELECT is 0 from that
-moment (the shim is a wire and a multiplexer set to the sequencer), and
-every flop takes its reset value at the next ``clk`` edge, so ``crc_error``
-and ``pass_done`` are 0 from the first edge after ``rst_n`` falls. The
+``rst_n`` low asserts the internal reset at once, and every flop takes its
+reset value at the next ``clk`` edge, so SELECT (the shim is then a wire and
+a multiplexer set to the sequencer), ``crc_error`` and ``pass_done`` are 0
+from the first edge after ``rst_n`` falls. Up to that edge the memory pins
+keep what the select rule gave them: a stolen read in the clock in which
+``rst_n`` falls still reads at the end of that clock, and its word is not
+taken. The
 internal reset is released at the second ``clk`` edge after ``rst_n`` rises.
 
 Reset values: the register table above; CONT, LEARN, SELFTEST, LOCK,
@@ -638,9 +643,12 @@ Checkers and formal
 checkers bound to ``rom_scrub_slot``, ``rom_scrub_pass``, ``rom_scrub_crc``
 and ``rom_scrub_regs``, and the register port checker assert, among others:
 
-* the select rule: SELECT = 0 in every clock with ``rom_re``, ``rom_we``,
-  R or ``reset`` = 1 or ``core_running`` = 0; ``mem_addr`` =
-  ``rom_addr`` and ``mem_re`` = ``rom_re`` in those clocks;
+* the select rule: SELECT = 0 in every clock with ``rom_re``, ``rom_we``
+  or R = 1 or ``core_running`` = 0, and in every clock after an edge in
+  reset; ``mem_addr`` = ``rom_addr`` and ``mem_re`` = ``rom_re`` in those
+  clocks; ``mem_addr`` and ``mem_re`` do not change while ``rom_addr``,
+  ``rom_re``, ``rom_we`` and ``core_running`` hold between two edges, a fall
+  of ``rst_n`` included;
   ``mem_we`` = ``rom_we``, ``mem_wdata`` = ``rom_wdata`` and ``rom_data`` =
   ``mem_data`` in every clock;
 * the stolen read: ``mem_re`` = 1 from the shim only with T = Q3; its second
@@ -675,7 +683,9 @@ phase, HALT, STEP, a fault and RUN right after a halt, with the cut words
 re-read; PROG_WRITE aborting a pass (MODIFIED, restart at START) and
 WRITE_LOCKED; LEARN, LOCK, single and continuous passes with gaps 0, 1 and
 more; the self-test; RANGE_ERR; atomic reads of RESULT and PASS_COUNT;
-reset in operation; throughput, measured.
+reset in operation, ``rst_n`` falling inside both clocks of a stolen read
+with the memory pins checked to hold until the next edge; throughput,
+measured.
 
 Known issues
 ============

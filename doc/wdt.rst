@@ -413,9 +413,9 @@ Crossings and latency
 ==================  ============  ===============  =================================================
 what                direction     wrapper          latency
 ==================  ============  ===============  =================================================
-start, service      clk -> wdt    cdc_handshake    acted on at the 3rd ``wdt_clk`` edge after the clk
+start, service      clk -> wdt    cdc_handshake    acted on at the 4th ``wdt_clk`` edge after the clk
                                                    edge ending the CTRL or second KEY write clock
-                                                   (4th with metastability); BUSY lasts at most
+                                                   (5th with metastability); BUSY lasts at most
                                                    6 ``wdt_clk`` + 5 ``clk`` periods (8 + 7)
 bad-key flag        clk -> wdt    sync_2ff         trip at the 3rd ``wdt_clk`` edge after the clk edge
                                                    ending the bad KEY write clock (4th)
@@ -428,7 +428,7 @@ clock toggle        wdt -> clk    sync_2ff         a ``wdt_clk`` edge in clock e
 status snapshot     wdt -> clk    cdc_handshake    free running: outside resets, refreshed at least
                                                    every 6 ``clk`` + 6 ``wdt_clk`` periods; what STATUS and COUNT
                                                    show is the watchdog state of an edge at most
-                                                   9 ``clk`` + 6 ``wdt_clk`` periods earlier;
+                                                   10 ``clk`` + 6 ``wdt_clk`` periods earlier;
                                                    ``trip`` and CAUSE follow one ``clk`` later
 resets              pins          reset_sync       asserted at once, released at the 2nd edge of the
                                                    domain's clock after the pin rises
@@ -437,7 +437,12 @@ resets              pins          reset_sync       asserted at once, released at
 Start and service events carry the configuration registers. The snapshot
 carries ENABLED, the trip flag, CAUSE, WARN, OPEN, FROZEN and COUNT, all
 sampled at one ``wdt_clk`` edge. The figures without
-metastability are those a simulation shows.
+metastability are those a simulation shows. What a domain takes from a
+handshake changes only at that domain's clock edges (`cdc_handshake`_): the
+crossing takes a start or service at the 3rd ``wdt_clk`` edge and hands it
+to ``wdt_core`` from a flop, which acts on it at the next edge, so no reset
+that asserts between two ``wdt_clk`` edges can change what ``wdt_core``
+takes at the next one.
 
 Resets
 ======
@@ -502,7 +507,8 @@ to ``wdt_core``, ``wdt_regs`` and ``cdc_handshake`` assert, among others:
 * the reset request is 16 clocks long and comes once per trip; the warning
   matches its definition; the window state and counter stay in range;
 * each handshake: data stable while BUSY, no ``src_valid`` while BUSY,
-  ``dst_valid`` one clock, request and acknowledge in four-phase order; the
+  ``dst_valid`` one clock, ``dst_valid`` and ``dst_data`` changing only at
+  destination clock edges, request and acknowledge in four-phase order; the
   bad-key flag, once set, stays until a reset.
 
 The trip causes are restated once, from the table above, in
@@ -525,7 +531,9 @@ On a model written from this chapter: every trip cause; each window edge at
 n - 1, n and n + 1 ticks (closed end, open end, warning point); the lock and
 the freeze; reset of either domain in operation; random configurations on
 fixed seeds; clock ratios ``clk`` : ``wdt_clk`` from 1:7 to 7:1 with random
-phase; the register port protocol; the crossings checked by the bound
+phase; ``rst_n`` alone falling at several points inside the ``wdt_clk``
+clock in which a start or a service is handed to ``wdt_core``, at several
+clock ratios; the register port protocol; the crossings checked by the bound
 assertions. Clock monitor: a stopped ``wdt_clk`` (and one stopped by a long
 ``wdt_rst_n``), a slow one and a fast one (within the countable limit) each
 trip CLOCK at the end of the window the rule names; counts at MIN - 1, MIN,
@@ -542,15 +550,6 @@ Known issues
   watchdog domain is kept until the next service).
 * A bad key followed by a reset of either domain within about three
   ``wdt_clk`` periods may be dropped (the crossing is flushed by the reset).
-* The crossings' resets assert asynchronously, and ``dst_valid`` of the start
-  and service crossing falls at once with them. A fall of ``rst_n`` inside
-  the setup and hold window of the ``wdt_clk`` edge that takes a start or a
-  service (once per transfer, a window of the order of a flop's setup plus
-  hold time) can leave ``wdt_core``, which ``rst_n`` alone does not reset,
-  partly updated by the event. It is the reset-domain crossing of any
-  asynchronously asserted reset into logic that the reset does not reach;
-  the benches have no metastability and do not show it, and the reset pins
-  are false paths in the constraints.
 * STATUS.OPEN and COUNT may come from different snapshots when they are read
   in two accesses; COUNT_LO and COUNT_HI always come from one.
 * The clock monitor counts exactly only up to the countable limit (35.55 MHz
@@ -571,7 +570,7 @@ Known issues
   ``wdt_reset``, ``system_wdt``) place every
   ``clk`` edge on an even and every ``wdt_clk`` edge on an odd picosecond, so
   the two clocks never share an edge, and a simulation has no metastability:
-  only the 3rd-edge crossing latency is exercised, never the 4th.
+  only the 4th-edge start and service latency is exercised, never the 5th.
 * Reads of snapshot fields (STATUS, CTRL.ENABLED, COUNT) and of the ``clk``
   copies of the trip and CAUSE are checked against every value that the lag
   bounds of `Crossings and latency`_ allow at the read, not against one
