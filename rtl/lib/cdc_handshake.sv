@@ -1,7 +1,7 @@
 // cdc_handshake: a word from one clock domain to another with a four-phase
 // request/acknowledge handshake; the only place this structure is written.
-// The data register changes only at a load, so it is stable whenever the
-// destination samples it on the synchronized request, resets included.
+// The destination outputs are flops of dst_clk: an asynchronously asserted
+// reset never reaches a user that it does not reset between two edges.
 module cdc_handshake #(
     parameter int unsigned WIDTH = 1
 ) (
@@ -13,7 +13,7 @@ module cdc_handshake #(
     input  logic             dst_clk,
     input  logic             dst_rst,
     output logic             dst_valid,  // one destination clock per transfer
-    output logic [WIDTH-1:0] dst_data    // undefined until the first load
+    output logic [WIDTH-1:0] dst_data    // undefined until the first take
 );
 
   logic             req_q;
@@ -23,19 +23,17 @@ module cdc_handshake #(
   logic             ack_to_src;
   logic             req_sync;
   logic             ack_sync;
+  logic             take;
+  logic             valid_q;
+  logic [WIDTH-1:0] word_q;
 
-  // Each side's reset masks what the other side sees of it from the moment
-  // it asserts, before any clock edge, so the two halves are flushed in any
-  // order and at any reset width. Both resets come from a reset_sync, so
-  // each gate is an AND of two flop outputs: the reset rises asynchronously
-  // and can only force the crossing signal low; it falls at an edge of its
-  // own clock at which the flop it gates has been held at 0 by that same
-  // reset since the edge before (reset_sync releases at the 2nd edge after
-  // the pin rises, the 1st clears the flop), so the release never changes
-  // the gated signal. The one pulse the gate can pass is a runt when the
-  // reset asserts at the very edge at which the flop rises: the far side is
-  // reset by the same pin term at the same moment and ignores what its
-  // synchronizer holds until it has flushed it at its own edges.
+  // Each side's reset masks what the other side's synchronizer sees from the
+  // moment it asserts, before any clock edge, so the two halves are flushed
+  // in any order and at any reset width. These gates feed only a sync_2ff,
+  // whose first stage is made to take an asynchronous input; the one pulse
+  // they can pass is a runt when the reset asserts at the very edge at which
+  // the flop rises, and the far side, reset by the same pin term at the same
+  // moment, clears its synchronizer at its own edges before it leaves reset.
   assign req_to_dst = req_q && !src_rst;
   assign ack_to_src = ack_q && !dst_rst;
 
@@ -80,18 +78,30 @@ module cdc_handshake #(
     end
   end
 
+  // A transfer is taken at the edge at which the synchronized request is new.
+  assign take = req_sync && !ack_q;
+
   always_ff @(posedge dst_clk) begin
     if (dst_rst) begin
-      ack_q <= 1'b0;
+      ack_q   <= 1'b0;
+      valid_q <= 1'b0;
     end else begin
-      ack_q <= req_sync;
+      ack_q   <= req_sync;
+      valid_q <= take;
     end
   end
 
-  // Gated by the reset itself, not only by the flops it clears: those clear
-  // only at the next dst_clk edge, the very edge at which a user that this
-  // reset does not reach would take the word.
-  assign dst_valid = req_sync && !ack_q && !dst_rst;
-  assign dst_data  = data_q;
+  // Loaded at a take whatever the reset, so an asynchronous reset assertion
+  // near that edge can reach valid_q only, never split the word; valid_q then
+  // has a whole destination clock to resolve before any user reads it. No
+  // reset: the word changes only at a take.
+  always_ff @(posedge dst_clk) begin
+    if (take) begin
+      word_q <= data_q;
+    end
+  end
+
+  assign dst_valid = valid_q;
+  assign dst_data  = word_q;
 
 endmodule
