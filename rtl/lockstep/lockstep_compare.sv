@@ -21,10 +21,11 @@ module lockstep_compare
 
   localparam int unsigned RunCountWidth = $clog2(DELAY + 1);
 
-  // Clocks in which the comparator and the master have both been out of
+  // Edges at which the comparator and the master have both been out of
   // reset, up to DELAY: once it reaches DELAY the delay line holds only
   // master words from after the master's reset.
   logic [RunCountWidth-1:0] run_count_q;
+  logic                     shadow_run_q;
   logic                     comparing;
   logic [  TOTAL_WIDTH-1:0] difference;
   logic [       GROUPS-1:0] group_differs;
@@ -41,7 +42,18 @@ module lockstep_compare
     end
   end
 
-  assign comparing  = !rst && !master_rst && !shadow_rst && (run_count_q == RunCountWidth'(DELAY));
+  always_ff @(posedge clk) begin
+    if (shadow_rst) begin
+      shadow_run_q <= 1'b0;
+    end else begin
+      shadow_run_q <= 1'b1;
+    end
+  end
+
+  // Flops only, no reset term: the resets assert asynchronously, and ERROR,
+  // SYNDROME and the self-test, which the side resets do not reach, must not
+  // see the enable change between two edges.
+  assign comparing  = shadow_run_q && (run_count_q == RunCountWidth'(DELAY));
 
   // The injected bit is forced to 0 on the master side and 1 on the shadow
   // side, so the difference exists whatever the two sides output.
