@@ -1,7 +1,8 @@
 // rom_scrub_slot: finds the sequencer's instruction slots from rom_re and
 // core_running, steals Q3 and Q4 for one read with a fetch's two-clock
 // timing, and drives the memory's address and read enable through one
-// multiplexer. The sequencer always wins: the select falls combinationally.
+// multiplexer. The sequencer always wins: the select falls combinationally;
+// it depends on flops and the sequencer's outputs only, never on the reset.
 module rom_scrub_slot
   import rom_scrub_pkg::*;
 (
@@ -44,9 +45,10 @@ module rom_scrub_slot
   end
 
   // A read starts in Q3 only for a pass in RUN; its second clock only when
-  // its first was selected, so a second clock never reads on its own.
+  // its first was selected, so a second clock never reads on its own. The
+  // first edge in reset clears phase_q and first_ok_q, and with them want.
   assign want = ((phase_q == SlotQ3) && link.read_want) || ((phase_q == SlotQ4) && first_ok_q);
-  assign select = want && core_running && !rom_re && !rom_we && !rom_re_q && !rst;
+  assign select = want && core_running && !rom_re && !rom_we && !rom_re_q;
   // Read enable in the first clock only, as a fetch has it.
   assign scrub_re = (phase_q == SlotQ3);
   assign capture = select && (phase_q == SlotQ4);
