@@ -13,3 +13,6 @@ export OVERSEER_COPIES = u_master u_shadow
 # from addr and read to rdata (companion blocks' chapter, "Register port",
 # "Protocol").
 export OVERSEER_REGPORT = slave {reg_addr* reg_read} {reg_rdata*}
+# The flow's default of five post-route antenna passes, not common.mk's two:
+# with two, one met3 net into the comparator's delay line kept its violation.
+export MAX_REPAIR_ANTENNAS_ITER_DRT = 5
