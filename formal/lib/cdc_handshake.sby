@@ -1,8 +1,8 @@
 # cdc_handshake between two free clocks, each side reset by its own reset_sync
-# from one pin: reset_op lets the pin fall and rise at any time, any number of
-# times; one_reset keeps it high once it has risen; cover reaches deliveries
-# after resets in operation and both orders of release. PDR, multiclock.
-# Run from this directory: sby -f cdc_handshake.sby [task]
+# from one pin: loads decided at most once, whole, never after a later reset,
+# not overtaken; dst_valid and dst_data change only at dst_clk edges. reset_op:
+# the pin falls and rises at any time; one_reset: once; cover: the reset cases.
+# PDR, multiclock. Run from this directory: sby -f cdc_handshake.sby [task]
 [tasks]
 reset_op
 one_reset
@@ -21,6 +21,7 @@ one_reset: abc pdr
 cover: smtbmc yices
 
 [script]
+read_verilog -formal -sv cdc_handshake_formal_step.sv
 reset_op: read_slang --top cdc_handshake_formal reset_sync.sv sync_2ff.sv cdc_handshake.sv cdc_handshake_formal.sv
 one_reset: read_slang -D ONE_RESET --top cdc_handshake_formal reset_sync.sv sync_2ff.sv cdc_handshake.sv cdc_handshake_formal.sv
 cover: read_slang -D COVER --top cdc_handshake_formal reset_sync.sv sync_2ff.sv cdc_handshake.sv cdc_handshake_formal.sv
@@ -31,3 +32,4 @@ prep -top cdc_handshake_formal
 ../../rtl/lib/sync_2ff.sv
 ../../rtl/lib/cdc_handshake.sv
 cdc_handshake_formal.sv
+cdc_handshake_formal_step.sv

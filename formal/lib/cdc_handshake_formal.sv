@@ -1,7 +1,8 @@
 // cdc_handshake_formal: cdc_handshake between two free, unrelated clocks, each
 // side reset by its own reset_sync from one reset pin that may fall and rise at
-// any time, any number of times (none bounded): each load is delivered at most
-// once, whole, never after a later reset, and not overtaken by a later load.
+// any time, any number of times (none bounded): each load is decided at most
+// once, whole, never after a later reset, not overtaken by a later load, and
+// dst_valid and dst_data change only at a dst_clk rising edge.
 module cdc_handshake_formal (
     input logic       src_clk,
     input logic       dst_clk,
@@ -17,11 +18,22 @@ module cdc_handshake_formal (
   logic [3:0] dst_data;
   logic       load;
   logic [2:0] loads;
-  logic [2:0] deliveries;
   logic [3:0] load_data;
   logic       reset_seen = 1'b0;
+  logic       dst_edge_seen = 1'b0;
+  logic [3:0] load_data_at_dst_edge;
+  logic       step_seen;
+  logic       dst_clk_before;
+  logic       dst_rst_before;
+  logic       dst_valid_before;
+  logic [3:0] dst_data_before;
+  logic [2:0] loads_before;
+  logic [2:0] decisions_before;
+  logic       dst_clk_rose;
+  logic       decision;
+  logic [2:0] decisions;
   logic       src_edge_seen = 1'b0;
-  logic [3:0] dst_data_before_src_edge;
+  logic [3:0] word_before_src_edge;
   logic       load_allowed_before_src_edge;
   logic       sampled_before_src_edge;
 
@@ -81,8 +93,8 @@ module cdc_handshake_formal (
 `endif
 
   // A load is src_valid with src_busy = 0 in a source clock out of reset.
-  // loads and deliveries count since the last fall of the pin (cleared at
-  // once, as both resets assert), so a delivery of a load from before a reset
+  // loads and decisions count since the last fall of the pin (cleared at
+  // once, as both resets assert), so a decision on a load from before a reset
   // counts against no load; the counters wrap together.
   assign load = src_valid && !src_busy && !src_rst;
   always_ff @(posedge src_clk or negedge rst_n) begin
@@ -97,72 +109,120 @@ module cdc_handshake_formal (
       load_data <= src_data;
     end
   end
-  // The user acts on dst_valid at the destination edge that ends it.
-  always_ff @(posedge dst_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      deliveries <= '0;
-    end else if (dst_valid) begin
-      deliveries <= deliveries + 1'b1;
-    end
+
+  // The destination outputs are flops of dst_clk with a synchronous reset, so
+  // their values are claimed only from the first destination edge, which comes
+  // in reset. The word of the latest load just before the last destination
+  // edge is what a delivery decided at that edge must carry.
+  always_ff @(posedge dst_clk) begin
+    dst_edge_seen         <= 1'b1;
+    load_data_at_dst_edge <= load_data;
   end
 
-  // The word, the load condition and the synchronized request just before
-  // each source edge, so that a change of the word at that edge is judged on
-  // what held then. A request seen in destination reset is flushed before the
-  // destination leaves reset, so only one out of reset may still be sampled.
+  // The solver's steps: a flop takes what held at the step before its edge,
+  // and an asynchronous reset acts within the step at which the pin falls.
+  cdc_handshake_formal_step u_step (
+      .dst_clk         (dst_clk),
+      .dst_rst         (dst_rst),
+      .dst_valid       (dst_valid),
+      .dst_data        (dst_data),
+      .loads           (loads),
+      .decisions       (decisions),
+      .step_seen       (step_seen),
+      .dst_clk_before  (dst_clk_before),
+      .dst_rst_before  (dst_rst_before),
+      .dst_valid_before(dst_valid_before),
+      .dst_data_before (dst_data_before),
+      .loads_before    (loads_before),
+      .decisions_before(decisions_before)
+  );
+
+  // A delivery is decided at the destination edge that sets dst_valid (a take
+  // out of reset); the user acts on it at the next destination edge. A pin
+  // fall at the very step of that edge comes after what the edge took, so the
+  // decision counts in the epoch the fall ends; the new one starts at 0.
+  assign dst_clk_rose = step_seen && dst_clk && !dst_clk_before;
+  assign decision     = dst_clk_rose && dst_valid;
+  assign decisions    = !rst_n ? 3'd0 : (decisions_before + {2'd0, decision});
+
+  // The word the destination samples at a take, the load condition and the
+  // synchronized request just before each source edge, so that a change of the
+  // word at that edge is judged on what held then. A request seen in
+  // destination reset is flushed before the destination leaves reset, and a
+  // take in reset decides nothing, so only one out of reset may be sampled.
   always_ff @(posedge src_clk) begin
     src_edge_seen                <= 1'b1;
-    dst_data_before_src_edge     <= dst_data;
+    word_before_src_edge         <= u_cdc.data_q;
     load_allowed_before_src_edge <= src_valid && !src_busy && !src_rst;
     sampled_before_src_edge      <= u_cdc.req_sync && !dst_rst;
   end
 
   always_comb begin
     // Reset rules, from the moment the pin falls, before any clock edge.
-    a_no_valid_in_dst_reset : assert (!(dst_rst && dst_valid));
     a_no_request_seen_in_src_reset : assert (!(src_rst && u_cdc.u_req_sync.async_in));
     a_no_ack_seen_in_dst_reset : assert (!(dst_rst && u_cdc.u_ack_sync.async_in));
-    // Since the last reset: deliveries = loads or one fewer (none lost, none
-    // twice, none from before the reset), and dst_valid only for a pending load.
-    a_once : assert ((loads == deliveries) || (loads == deliveries + 3'd1));
-    a_valid_only_pending : assert (!dst_valid || (loads == deliveries + 3'd1));
-    // A delivery carries the word of the latest load, whole.
-    a_valid_latest_data : assert (!dst_valid || (dst_data == load_data));
-    // A pending load keeps the source busy until it is delivered.
-    a_pending_means_busy : assert ((loads == deliveries) || src_busy);
+    // Since the last reset: decisions = loads or one fewer (none twice, none
+    // on a load from before the reset, no load overtaken by a later one).
+    a_once : assert ((loads == decisions) || (loads == decisions + 3'd1));
+    // A decision needs a load of its epoch pending just before its edge, and
+    // an edge in destination reset decides nothing.
+    if (decision) begin
+      a_decided_only_pending : assert (loads_before == decisions_before + 3'd1);
+      a_no_decision_in_dst_reset : assert (!dst_rst_before);
+    end
+    // Whenever dst_valid = 1 (until the user's edge, reset or not), dst_data
+    // is the word of the load decided at the edge that set dst_valid, whole.
+    if (dst_edge_seen) begin
+      a_valid_decided_data : assert (!dst_valid || (dst_data == load_data_at_dst_edge));
+    end
+    // A pending load keeps the source busy until it is decided.
+    a_pending_means_busy : assert ((loads == decisions) || src_busy);
     // Outside resets, no load while the destination may still sample.
     if (!src_rst && !dst_rst) begin
       a_no_load_while_sampled : assert (!(u_cdc.req_sync || u_cdc.ack_q) || src_busy);
     end
-    // The word has no reset: it changes only at a source edge that loads,
-    // and never under a request that the destination may still sample.
-    if (src_edge_seen && (dst_data != dst_data_before_src_edge)) begin
-      a_data_only_at_load : assert (load_allowed_before_src_edge);
-      a_data_stable_under_request : assert (!sampled_before_src_edge);
+    // The source word has no reset: it changes only at a source edge that
+    // loads, and never under a request that the destination may still take.
+    if (src_edge_seen && (u_cdc.data_q != word_before_src_edge)) begin
+      a_word_only_at_load : assert (load_allowed_before_src_edge);
+      a_word_stable_under_request : assert (!sampled_before_src_edge);
+    end
+    // What a destination user takes changes only at a dst_clk rising edge,
+    // whatever the reset pin does between two edges.
+    if (step_seen) begin
+      a_valid_only_at_dst_edge : assert ((dst_valid == dst_valid_before) || dst_clk_rose);
+      a_data_only_at_dst_edge : assert ((dst_data == dst_data_before) || dst_clk_rose);
     end
   end
 
 `ifdef COVER
   // Reachability of the cases the proof is about: a delivery after a reset
   // that came in operation (after a delivery), a delivery after a reset that
-  // dropped a pending load, and either side leaving reset first.
+  // dropped a pending load, either side leaving reset first, a reset that
+  // asserts while a decided word is held for its user (and one whose pin
+  // falls at the deciding edge), and a new load after such a reset while the
+  // destination still holds the old word.
   logic delivered = 1'b0;
   logic reset_after_delivery = 1'b0;
   logic reset_with_load_pending = 1'b0;
   always_ff @(posedge dst_clk) begin
-    if (dst_valid) begin
+    if (dst_edge_seen && dst_valid) begin
       delivered <= 1'b1;
     end
   end
   always_ff @(negedge rst_n) begin
     reset_after_delivery    <= reset_after_delivery || delivered;
-    reset_with_load_pending <= reset_with_load_pending || (loads != deliveries);
+    reset_with_load_pending <= reset_with_load_pending || (loads != decisions);
   end
   always_comb begin
-    c_delivery_after_reset_in_operation : cover (dst_valid && reset_after_delivery);
-    c_delivery_after_dropped_load : cover (dst_valid && reset_with_load_pending);
+    c_delivery_after_reset_in_operation : cover (decision && rst_n && reset_after_delivery);
+    c_delivery_after_dropped_load : cover (decision && rst_n && reset_with_load_pending);
     c_src_released_first : cover (reset_after_delivery && !src_rst && dst_rst && src_busy);
     c_dst_released_first : cover (reset_after_delivery && src_rst && !dst_rst);
+    c_reset_while_valid : cover (dst_edge_seen && dst_valid && dst_rst && !dst_clk_rose);
+    c_decision_at_pin_fall : cover (decision && !rst_n);
+    c_new_load_under_held_word :
+    cover (dst_edge_seen && dst_valid && !src_rst && src_busy && (load_data != dst_data));
   end
 `endif
 
