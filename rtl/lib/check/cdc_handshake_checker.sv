@@ -1,8 +1,8 @@
 // cdc_handshake_checker: four-phase order and reset rules of one cdc_handshake:
-// loads only while idle, data changed only at a load, each load delivered at
-// most once and whole, nothing from before a reset after it, nothing seen from
-// a side in reset. The first edge of each clock, which may come before reset
-// reaches the flops, is never checked.
+// loads only while idle, data changed only at a load, dst_valid and dst_data
+// changed only at a dst_clk edge, each load delivered at most once and whole,
+// nothing from before a reset taken after it. The first edge of each clock,
+// which may come before reset reaches the flops, is never checked.
 module cdc_handshake_checker #(
     parameter int unsigned WIDTH = 1
 ) (
@@ -32,6 +32,10 @@ module cdc_handshake_checker #(
   initial dst_started = 1'b0;
   always @(posedge dst_clk) dst_started <= 1'b1;
 
+  // The specification's take: the synchronized request is new.
+  logic take;
+  assign take = req_sync && !ack_q;
+
   logic [2:0] loads;  // counted in the source domain
   logic [2:0] deliveries;  // counted in the destination domain
   logic [2:0] in_flight;
@@ -56,7 +60,8 @@ module cdc_handshake_checker #(
 
   // Reset epochs: counted at the assertion of either reset, which comes
   // before any clock edge; a load records the epoch it was made in and its
-  // word, which the one delivery it may have must match.
+  // word. A take for delivery must be of a load of the current epoch, and the
+  // delivery that follows it must carry the word recorded at that take.
   int unsigned resets_seen;
   initial resets_seen = 0;
   always @(posedge src_rst or posedge dst_rst) resets_seen <= resets_seen + 1;
@@ -73,6 +78,13 @@ module cdc_handshake_checker #(
     end
   end
 
+  logic [WIDTH-1:0] taken_word;
+  always @(posedge dst_clk) begin
+    if (take && !dst_rst) begin
+      taken_word <= load_word;
+    end
+  end
+
   // Both counters have been cleared by the time both sides are out of reset,
   // whatever the order of the releases; a load while the destination is
   // still in reset is delivered after it and counts.
@@ -81,14 +93,61 @@ module cdc_handshake_checker #(
     in_flight <= 3'd1)
   else $error("cdc_handshake: a transfer lost or delivered twice");
 
+  // A reset that asserts in the clock of dst_valid does not withdraw it: the
+  // edge that ends that clock delivers the word whole, in reset or not.
   a_delivered_whole :
-  assert property (@(posedge dst_clk) disable iff (!dst_started) dst_valid |-> (dst_data == load_word))
+  assert property (@(posedge dst_clk) disable iff (!dst_started) ##1 dst_valid |-> (dst_data == taken_word))
   else $error("cdc_handshake: delivered word differs from the word loaded");
 
-  a_no_stale_delivery :
+  a_no_stale_take :
   assert property (@(posedge dst_clk) disable iff (!dst_started)
-    dst_valid |-> (load_seen && (load_epoch == resets_seen)))
-  else $error("cdc_handshake: a request from before a reset delivered after it");
+    (take && !dst_rst) |-> (load_seen && (load_epoch == resets_seen)))
+  else $error("cdc_handshake: a request from before a reset taken after it");
+
+  a_valid_after_take :
+  assert property (@(posedge dst_clk) disable iff (!dst_started) ##1 dst_valid == $past(
+      take && !dst_rst
+  ))
+  else $error("cdc_handshake: dst_valid not exactly the clock after a take out of reset");
+
+  a_no_delivery_from_reset_edge :
+  assert property (@(posedge dst_clk) disable iff (!dst_started) dst_rst |=> !dst_valid)
+  else $error("cdc_handshake: a delivery decided at an edge in reset");
+
+  a_dst_valid_one_clock :
+  assert property (@(posedge dst_clk) disable iff (!dst_started) dst_valid |=> !dst_valid)
+  else $error("cdc_handshake: dst_valid longer than one clock");
+
+  a_dst_data_only_at_take :
+  assert property (@(posedge dst_clk) disable iff (!dst_started) ##1 $changed(
+      dst_data
+  ) |-> $past(
+      take
+  ))
+  else $error("cdc_handshake: dst_data changed without a take");
+
+  // dst_valid and dst_data reach users that the destination reset may not
+  // reset, so they change only at a dst_clk edge, never when only a reset
+  // moves. The edge time is taken in the active region of the edge, before
+  // the flops' nonblocking updates, so every change at an edge sees it.
+  realtime dst_edge_time;
+  initial dst_edge_time = 0.0;
+  /* verilator lint_off BLKSEQ */
+  always @(posedge dst_clk) dst_edge_time = $realtime;
+  /* verilator lint_on BLKSEQ */
+
+  always @(dst_valid or dst_data) begin
+    if (dst_started) begin
+      a_dst_outputs_only_at_edge :
+      assert ($realtime == dst_edge_time)
+      else
+        $error(
+            "cdc_handshake: dst_valid or dst_data changed at %0t, not at a dst_clk edge (last %0t)",
+            $realtime,
+            dst_edge_time
+        );
+    end
+  end
 
   // A destination in reset holds what its synchronizer had until its own
   // edges flush it; only a destination out of reset may sample.
@@ -144,16 +203,9 @@ module cdc_handshake_checker #(
   ))
   else $error("cdc_handshake: acknowledge does not follow the synchronized request");
 
-  a_dst_valid_one_clock :
-  assert property (@(posedge dst_clk) disable iff (dst_rst || !dst_started) dst_valid |=> !dst_valid)
-  else $error("cdc_handshake: dst_valid longer than one clock");
-
-  // From the moment a reset asserts, before any clock edge: checked whenever
-  // a value settles, and at every edge.
+  // Each reset masks what the other side's synchronizer sees from the moment
+  // it asserts, before any clock edge: checked whenever a value settles.
   always_comb begin
-    a_no_valid_in_reset :
-    assert final (!(dst_rst && dst_valid))
-    else $error("cdc_handshake: dst_valid while the destination is in reset");
     a_no_request_from_reset :
     assert final (!(src_rst && req_to_dst))
     else $error("cdc_handshake: request seen from a source in reset");
@@ -162,15 +214,13 @@ module cdc_handshake_checker #(
     else $error("cdc_handshake: acknowledge seen from a destination in reset");
   end
 
-  a_no_valid_at_reset_edge :
-  assert property (@(posedge dst_clk) disable iff (!dst_started) dst_rst |-> !dst_valid)
-  else $error("cdc_handshake: dst_valid at an edge in reset");
-
   c_transfer :
   cover property (@(posedge dst_clk) disable iff (dst_rst) dst_valid);
   c_reload :
   cover property (@(posedge src_clk) disable iff (src_rst) $fell(src_busy) ##1 req_q);
   c_reset_under_request :
   cover property (@(posedge dst_clk) dst_rst && req_sync);
+  c_reset_in_valid_clock :
+  cover property (@(posedge dst_clk) dst_rst && dst_valid);
 
 endmodule
