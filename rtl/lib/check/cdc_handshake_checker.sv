@@ -136,13 +136,26 @@ module cdc_handshake_checker #(
   always @(posedge dst_clk) dst_edge_time = $realtime;
   /* verilator lint_on BLKSEQ */
 
-  always @(dst_valid or dst_data) begin
+  always @(dst_valid) begin
     if (dst_started) begin
-      a_dst_outputs_only_at_edge :
+      a_dst_valid_only_at_edge :
       assert ($realtime == dst_edge_time)
       else
         $error(
-            "cdc_handshake: dst_valid or dst_data changed at %0t, not at a dst_clk edge (last %0t)",
+            "cdc_handshake: dst_valid changed at %0t, not at a dst_clk edge (last %0t)",
+            $realtime,
+            dst_edge_time
+        );
+    end
+  end
+
+  always @(dst_data) begin
+    if (dst_started) begin
+      a_dst_data_only_at_edge :
+      assert ($realtime == dst_edge_time)
+      else
+        $error(
+            "cdc_handshake: dst_data changed at %0t, not at a dst_clk edge (last %0t)",
             $realtime,
             dst_edge_time
         );
