@@ -1,8 +1,10 @@
 """Unit bench of cdc_handshake with reset in operation, from the specification (Clock-domain
-crossings, cdc_handshake): one pair of clock periods a test (about 1:8 to 8:1, both ways),
-random loads and reset pulses from 2 ps to several periods of the slower clock, one clock
-sometimes stopped in a reset; the record of every port change and clock edge is checked
-afterwards by the Scoreboard."""
+crossings, cdc_handshake). reset_in_operation: one pair of clock periods a test (about 1:8 to
+8:1, both ways), random loads and reset pulses from 2 ps to several periods of the slower
+clock, one clock sometimes stopped in a reset. reset_in_take_and_valid_clocks: at several
+clock pairs, the reset pin falls at points across the destination clock that ends with the
+take and across the clock of dst_valid. The record of every port change and clock edge is
+checked afterwards by the Scoreboard."""
 
 import math
 import os
@@ -21,7 +23,9 @@ RATIOS = (7.93, 5.03, 3.61, 2.97, 2.03, 1.71, 1.37, 1.09)
 RESETS = 200  # reset pulses a test (a test simulates about 50 us)
 STOP_CHANCE = 0.3  # chance that a reset pulse stops one clock for a while
 SRC_RESIDUE, DST_RESIDUE = 0, 2  # edge times modulo 4
-LATENCY_EDGES = (3, 4)  # destination edges from load to delivery: nominal, metastable
+# Destination edges from a load to its take: nominal, metastable; the user acts at the edge
+# after the take, which ends the one clock of dst_valid.
+TAKE_EDGES = (3, 4)
 WATCHED = ("src_valid", "src_data", "src_busy", "src_rst", "dst_valid", "dst_data", "dst_rst")
 
 
@@ -219,34 +223,35 @@ class Env:
 class Scoreboard:
     """The specification's rules, checked on the record of one test.
 
-    The harness resets both sides from one pin, each through its own reset_sync. Every test is
-    one pair of clock periods (source to destination from about 1:8 to 8:1, both directions of
-    the crossing), with random loads, back to back and sparse, and random reset pulses from 2 ps
-    to several periods of the slower clock, at random times (mid-transfer included); in some
-    resets one clock stops as the pin falls, before its next rising edge (its side keeps the
-    state it had before the reset), and mostly starts again only after the pin has risen, so
-    that the other side leaves reset first. The bench records every change of the harness's ports
-    and every rising clock edge, and the scoreboard checks the record against the
-    specification afterwards:
+    The harness resets both sides from one pin, each through its own reset_sync. The bench
+    records every change of the harness's ports and every rising clock edge, and the
+    scoreboard checks the record against the specification afterwards:
 
     * a load is a source edge with src_valid = 1, src_busy = 0 and src_rst = 0 just before it;
-      it raises src_busy, and dst_data (= data_q) takes its word at that edge; dst_data changes
-      at no other time (data_q has no reset);
-    * a delivery is a destination edge with dst_valid = 1 just before it; it carries the word of
-      the latest load, that load is delivered once, no reset pin fall lies between the load and
-      its delivery, and dst_data holds that word from the load to the delivery;
-    * the delivery is at the 3rd (at most the 4th, with metastability) destination edge after
-      the load, counting the edges at which the destination is out of reset; a load with no
-      reset before that edge is delivered, and its src_busy lasts at most 6 destination + 5
-      source periods when both sides were out of reset at the load;
-    * dst_valid is never 1 while dst_rst is 1, and src_busy is 0 when the source leaves reset.
+      it raises src_busy;
+    * dst_valid and dst_data change only at a dst_clk rising edge, never when only the reset
+      pin moves;
+    * a take is a destination edge after which dst_valid is 1; dst_valid is 1 for that one
+      destination clock only, and never after an edge in destination reset; the take is of
+      the latest load, no reset pin fall lies between that load and its take, the load is
+      taken once, and dst_data is the load's word from the take to the next destination edge,
+      the delivery, at which the user acts (in reset or not: a dst_valid set before the reset
+      asserted is taken whole there);
+    * dst_data takes only the word of the latest load, and out of destination reset only at a
+      take (at an edge in reset the word register may load without a take for delivery);
+    * the take is at the 3rd destination edge after the load (the 4th accepted, as with
+      metastability), counting the edges at which the destination is out of reset; a load
+      with no reset pin fall before its 4th such edge is taken, and its src_busy lasts at most
+      6 destination + 5 source periods when both sides were out of reset at the load;
+    * src_busy is 0 when the source leaves reset.
 
-    Time grid: src_clk edges on multiples of 4 ps, dst_clk edges on multiples of 4 plus 2, the
-    reset pin on odd picoseconds, so that no two of them coincide and the simulation (which has
-    no metastability) gives the latencies without metastability. Inputs change at src_clk
-    falling edges, and src_valid also drops with the reset pin, as a user that is reset with
-    the crossing withdraws its request (the specification does not say whether src_valid in a
-    source clock in reset is a load, so the bench never presents one).
+    The first destination edge may come before the reset reaches the flops: what it does is
+    not checked. Time grid: src_clk edges on multiples of 4 ps, dst_clk edges on multiples of
+    4 plus 2, the reset pin on odd picoseconds, so that no two of them coincide and the
+    simulation (which has no metastability) gives the latencies without metastability. Inputs
+    change at src_clk falling edges, and src_valid also drops with the reset pin, as a user
+    that is reset with the crossing withdraws its request (the specification does not say
+    whether src_valid in a source clock in reset is a load, so the bench never presents one).
     """
 
     def __init__(self, env):
@@ -258,6 +263,8 @@ class Scoreboard:
         self.falls = [time for time, value in self.pin.changes() if value == 0]
         self.violations = {}
         self.figures = {}
+        self.taken = {}  # load time -> its take edge
+        self.delivered = {}  # load time -> (delivery edge, word at it)
 
     def fail(self, rule, message):
         self.violations.setdefault(rule, []).append(message)
@@ -269,9 +276,18 @@ class Scoreboard:
         """A reset pin fall in (start, stop]."""
         return bisect_right(self.falls, stop) > bisect_right(self.falls, start)
 
+    def next_dst_edge(self, time):
+        index = bisect_right(self.dst_edges, time)
+        return self.dst_edges[index] if index < len(self.dst_edges) else None
+
     def run(self):
         t = self.t
         src_period, dst_period = self.env.src.period, self.env.dst.period
+        if not self.dst_edges:
+            self.fail("record", "no destination edge")
+            return self.violations, self.figures
+        first_dst = self.dst_edges[0]
+        dst_edge_set = set(self.dst_edges)
         # Loads.
         loads = []
         for edge in self.src_edges:
@@ -279,81 +295,104 @@ class Scoreboard:
                     and not t["src_rst"].before(edge)):
                 loads.append((edge, t["src_data"].before(edge)))
         load_times = [time for time, _ in loads]
-        load_words = dict(loads)
         self.count("loads", len(loads))
         for edge, word in loads:
             if t["src_busy"].at(edge) != 1:
                 self.fail("load raises src_busy", f"load at {edge} ps: src_busy stays 0")
-            if t["dst_data"].at(edge) != word:
-                self.fail("load takes the word",
-                          f"load of {word:#x} at {edge} ps: dst_data {t['dst_data'].at(edge):#x}")
-        # data_q (dst_data) changes only at a load, to its word.
+
+        def latest_load(time):
+            index = bisect_left(load_times, time) - 1
+            return loads[index] if index >= 0 else None
+
+        # dst_valid and dst_data change only at dst_clk rising edges.
+        for name in ("dst_valid", "dst_data"):
+            for time, value in t[name].changes():
+                if time in dst_edge_set:
+                    continue
+                index = bisect_left(self.dst_edges, time) - 1
+                last = f"{self.dst_edges[index]} ps" if index >= 0 else "none"
+                self.fail("dst_valid and dst_data change only at a dst_clk edge",
+                          f"{name} became {value:#x} at {time} ps, last dst_clk edge {last} "
+                          f"(pin {self.pin.at(time)}, dst_rst {t['dst_rst'].at(time)})")
+        # dst_data takes only the latest load's word, and out of reset only at a take.
         for time, value in t["dst_data"].changes():
-            if time not in load_words:
-                self.fail("dst_data changes only at a load",
-                          f"dst_data became {value:#x} at {time} ps, no load at that time "
-                          f"(pin {'low' if not self.pin.at(time) else 'high'}, src_rst "
-                          f"{t['src_rst'].at(time)}, dst_rst {t['dst_rst'].at(time)})")
-        # dst_valid is 0 while dst_rst is 1, at every moment.
-        moments = sorted(set(t["dst_valid"].times) | set(t["dst_rst"].times))
-        for time in moments:
-            if t["dst_valid"].at(time) and t["dst_rst"].at(time):
-                self.fail("no dst_valid in destination reset", f"at {time} ps")
+            if time not in dst_edge_set or time == first_dst:
+                continue
+            latest = latest_load(time)
+            if latest is None or latest[1] != value:
+                self.fail("dst_data takes only the latest load's word",
+                          f"dst_data became {value:#x} at {time} ps, latest load {latest}")
+            if not t["dst_rst"].before(time) and not t["dst_valid"].at(time):
+                self.fail("dst_data changes out of reset only at a take",
+                          f"dst_data became {value:#x} at {time} ps, dst_valid 0 after it")
         # The source leaves reset idle.
         for edge in self.src_edges:
             if t["src_rst"].before(edge) and not t["src_rst"].at(edge):
                 if t["src_busy"].at(edge):
                     self.fail("source leaves reset idle", f"src_busy 1 after release at {edge} ps")
-        # Deliveries.
+        # Takes and deliveries.
         active = [edge for edge in self.dst_edges if not t["dst_rst"].before(edge)]
-        delivered = {}
         latencies = {}
-        for edge in self.dst_edges:
-            if not t["dst_valid"].before(edge):
+        for edge in self.dst_edges[1:]:
+            if not t["dst_valid"].at(edge):
                 continue
-            word = t["dst_data"].before(edge)
+            if t["dst_valid"].before(edge):
+                self.fail("dst_valid for one destination clock",
+                          f"dst_valid 1 before and after the edge at {edge} ps")
+                continue
+            self.count("takes")
             if t["dst_rst"].before(edge):
-                continue  # reported above
-            self.count("deliveries")
-            index = bisect_left(load_times, edge) - 1
-            if index < 0:
-                self.fail("delivery of a load", f"dst_valid at {edge} ps with no load before it")
+                self.fail("no take at an edge in destination reset",
+                          f"dst_valid rose at {edge} ps, dst_rst 1 before it")
+            latest = latest_load(edge)
+            if latest is None:
+                self.fail("take of a load", f"dst_valid rose at {edge} ps with no load before it")
                 continue
-            load, loaded = loads[index]
-            what = f"delivery of {word:#x} at {edge} ps, latest load {loaded:#x} at {load} ps"
+            load, word = latest
+            what = f"take at {edge} ps, latest load {word:#x} at {load} ps"
             if self.fall_between(load, edge):
-                self.fail("no delivery after a reset of a load before it", what)
-            if load in delivered:
-                self.fail("a load delivered once",
-                          f"{what}, delivered already at {delivered[load]} ps")
-            else:
-                delivered[load] = edge
-            if word != loaded:
-                self.fail("delivery carries the latest load's word", what)
-            since = t["dst_data"].times
-            if bisect_right(since, edge) > bisect_right(since, load):
-                self.fail("dst_data stable from load to delivery", what)
+                self.fail("no take after a reset of a load before it", what)
+            if load in self.taken:
+                self.fail("a load taken once", f"{what}, taken already at {self.taken[load]} ps")
+                continue
+            self.taken[load] = edge
+            if t["dst_data"].at(edge) != word:
+                self.fail("dst_data is the taken load's word",
+                          f"{what}: dst_data {t['dst_data'].at(edge):#x}")
+            delivery = self.next_dst_edge(edge)
+            if delivery is None:
+                self.fail("delivery of a take", f"{what}: the record ends before its delivery")
+                continue
+            received = t["dst_data"].before(delivery)
+            self.delivered[load] = (delivery, received)
+            self.count("deliveries")
+            if t["dst_rst"].before(delivery):
+                self.count("deliveries at an edge in reset")
+            if not t["dst_valid"].before(delivery) or received != word:
+                self.fail("delivered whole at the edge after the take",
+                          f"{what}: at {delivery} ps dst_valid {t['dst_valid'].before(delivery)}, "
+                          f"dst_data {received:#x}")
             edges = bisect_right(active, edge) - bisect_right(active, load)
             latencies[edges] = latencies.get(edges, 0) + 1
-            if edges not in LATENCY_EDGES and not self.fall_between(load, edge):
-                self.fail("delivery latency", f"{what}: at destination edge {edges}")
-        self.figures["latency edges"] = dict(sorted(latencies.items()))
-        # A load with no reset before its latest delivery edge is delivered, and src_busy ends
-        # within its bound.
+            if edges not in TAKE_EDGES and not self.fall_between(load, edge):
+                self.fail("take latency", f"{what}: at destination edge {edges}")
+        self.figures["take edges"] = dict(sorted(latencies.items()))
+        # A load with no reset before its latest take edge is taken, and src_busy ends within
+        # its bound.
         busy_bound = 6 * dst_period + 5 * src_period
         for load, word in loads:
             first = bisect_right(active, load)
-            if first + LATENCY_EDGES[-1] - 1 >= len(active):
-                self.fail("delivery of a load",
+            if first + TAKE_EDGES[-1] - 1 >= len(active):
+                self.fail("take of a load",
                           f"load at {load} ps: the record ends before its deadline")
                 continue
-            deadline = active[first + LATENCY_EDGES[-1] - 1]
+            deadline = active[first + TAKE_EDGES[-1] - 1]
             if self.fall_between(load, deadline):
                 continue
             self.count("loads due")
-            if load not in delivered:
-                self.fail("a load with no reset is delivered",
-                          f"load of {word:#x} at {load} ps, not delivered by {deadline} ps")
+            if load not in self.taken:
+                self.fail("a load with no reset is taken",
+                          f"load of {word:#x} at {load} ps, not taken by {deadline} ps")
             if t["dst_rst"].before(load) or self.fall_between(load, load + busy_bound):
                 continue
             self.count("busy checked")
@@ -369,6 +408,8 @@ class Scoreboard:
             self.count("resets")
             if t["src_busy"].before(fall):
                 self.count("resets mid-transfer")
+            if t["dst_valid"].before(fall):
+                self.count("resets in a clock of dst_valid")
             rise = self.pin.times[bisect_right(self.pin.times, fall)] \
                 if bisect_right(self.pin.times, fall) < len(self.pin.times) else None
             if rise is not None and rise - fall < self.env.fast:
@@ -379,6 +420,14 @@ class Scoreboard:
         for name, stops in self.env.stops.items():
             self.figures[f"{name}_clk stops"] = stops
         return self.violations, self.figures
+
+
+def report(label, violations, figures):
+    print(f"FIGURE cdc_handshake {label}: {figures}")
+    for rule, messages in violations.items():
+        print(f"VIOLATION {rule}: {len(messages)}, e.g. {messages[:3]}")
+    assert not violations, "; ".join(f"{rule} ({len(messages)}x, first: {messages[0]})"
+                                     for rule, messages in violations.items())
 
 
 async def run_pair(dut, src_period, dst_period, seed):
@@ -394,11 +443,7 @@ async def run_pair(dut, src_period, dst_period, seed):
     await Timer(20 * env.slow, unit="ps")
     env.end()
     violations, figures = Scoreboard(env).run()
-    print(f"FIGURE cdc_handshake src {src_period} ps dst {dst_period} ps: {figures}")
-    for rule, messages in violations.items():
-        print(f"VIOLATION {rule}: {len(messages)}, e.g. {messages[:3]}")
-    assert not violations, "; ".join(f"{rule} ({len(messages)}x, first: {messages[0]})"
-                                     for rule, messages in violations.items())
+    report(f"src {src_period} ps dst {dst_period} ps", violations, figures)
     # The test exercised what it is for.
     assert figures.get("resets", 0) == RESETS, figures
     assert figures.get("resets mid-transfer", 0) >= 10, figures
@@ -424,4 +469,147 @@ PAIRS = [(FAST_PERIOD, period_for(ratio)) for ratio in RATIOS] + \
 for _src, _dst in PAIRS:
     _name = f"reset_in_operation_src{_src}_dst{_dst}"
     globals()[_name] = cocotb.test(_pair_test(_name, _src, _dst), name=_name, timeout_time=1000,
+                                   timeout_unit="us")
+
+
+# -- the reset pin falling inside the clock of the take and the clock of dst_valid -----------
+# Which destination clock the pin falls in, by the destination edge that opens it, counted
+# from the load's edge: the clock that ends with the take (nominal latency) and the clock of
+# dst_valid, which opens at the take.
+CUT_CLOCKS = {"take clock": TAKE_EDGES[0] - 1, "dst_valid clock": TAKE_EDGES[0]}
+# Where the pin falls in that clock, as a share of its period: 0 is 1 ps after the opening
+# edge, 1 is 1 ps before the closing edge.
+CUT_SHARES = (0.0, 0.25, 0.5, 0.75, 1.0)
+CUT_RATIOS = (7.93, 3.61, 1.37, 1.09)  # each with the source and with the destination slower
+
+
+def cut_widths(env):
+    """Reset pulses of 2 ps (the pin rises again inside the same destination clock) and of
+    three periods of the slower clock."""
+    return (2, 2 * (3 * env.slow // 2))
+
+
+async def settle(env):
+    """Until both sides are out of reset and the source is idle, then four slower periods; at
+    a src_clk falling edge."""
+    dut = env.dut
+    while True:
+        await FallingEdge(dut.src_clk)
+        if not (int(dut.src_rst.value) or int(dut.dst_rst.value) or int(dut.src_busy.value)):
+            break
+    await Timer(4 * env.slow, unit="ps")
+    await FallingEdge(dut.src_clk)
+    assert not (int(dut.src_rst.value) or int(dut.dst_rst.value) or int(dut.src_busy.value)), \
+        "test set-up: the crossing is not idle out of reset"
+
+
+async def load(env, word):
+    """One load at the next src_clk rising edge, src_valid raised at a falling edge and
+    dropped at the next one; returns the load's edge time."""
+    dut = env.dut
+    dut.src_data.value = word
+    dut.src_valid.value = 1
+    await RisingEdge(dut.src_clk)
+    edge = now_ps()
+
+    async def withdraw():
+        await FallingEdge(dut.src_clk)
+        dut.src_valid.value = 0
+        dut.src_data.value = env.rng.getrandbits(WIDTH)  # no longer the loaded word
+
+    cocotb.start_soon(withdraw())
+    return edge
+
+
+async def cut_trial(env, clock, share, width):
+    """A load, then the pin low inside the chosen destination clock for `width` ps; then the
+    crossing settles and carries one transfer with no reset. Returns what the check needs."""
+    dut, rng = env.dut, env.rng
+    await settle(env)
+    word = rng.getrandbits(WIDTH)
+    loaded = await load(env, word)
+    for _ in range(CUT_CLOCKS[clock]):
+        await RisingEdge(dut.dst_clk)
+    opened = now_ps()
+    await Timer(1 + 2 * round(share * (env.dst.period - 2) / 2), unit="ps")
+    fall = now_ps()
+    env.set_pin(0)
+    await Timer(width, unit="ps")
+    env.set_pin(1)
+    await settle(env)
+    clean = await load(env, rng.getrandbits(WIDTH))
+    await Timer(6 * env.dst.period, unit="ps")
+    return dict(clock=clock, share=share, width=width, word=word, load=loaded, opened=opened,
+                fall=fall, clean=clean)
+
+
+def check_cut(board, trial):
+    """The outcome that the specification gives for a fall in each clock: in the clock of the
+    take, the take edge is in reset and the transfer is not delivered at all; in the clock of
+    dst_valid, the transfer is delivered once, whole, at the edge that ends that clock."""
+    t = board.t
+    what = (f"{trial['clock']}, pin low at {trial['fall']} ps ({trial['share']:.2f} of the clock "
+            f"opened at {trial['opened']} ps) for {trial['width']} ps, load of "
+            f"{trial['word']:#x} at {trial['load']} ps")
+    closing = board.next_dst_edge(trial["opened"])
+    if closing is None or not trial["opened"] < trial["fall"] < closing:
+        board.fail("test set-up: the pin falls inside the chosen clock", what)
+        return
+    if not t["dst_rst"].before(closing):
+        board.fail("test set-up: dst_rst 1 at the edge that ends the chosen clock", what)
+    if trial["clock"] == "take clock":
+        if trial["load"] in board.taken:
+            board.fail("a fall in the clock of the take: not delivered",
+                       f"{what}: taken at {board.taken[trial['load']]} ps")
+        for time in t["dst_valid"].times:
+            if trial["load"] < time <= trial["clean"] and t["dst_valid"].at(time):
+                board.fail("a fall in the clock of the take: dst_valid stays 0",
+                           f"{what}: dst_valid 1 at {time} ps")
+                break
+    else:
+        if board.taken.get(trial["load"]) != trial["opened"]:
+            board.fail("a fall in the clock of dst_valid: taken at the edge that opened it",
+                       f"{what}: taken at {board.taken.get(trial['load'])}")
+        elif board.delivered.get(trial["load"]) != (closing, trial["word"]):
+            board.fail("a fall in the clock of dst_valid: delivered whole at the edge after it",
+                       f"{what}: delivery {board.delivered.get(trial['load'])}")
+    if trial["clean"] not in board.taken:
+        board.fail("a transfer after the reset is taken", f"{what}: load at {trial['clean']} ps")
+
+
+async def run_cuts(dut, src_period, dst_period, seed):
+    env = Env(dut, src_period, dst_period, seed)
+    await env.start()
+    trials = []
+    for clock in CUT_CLOCKS:
+        for share in CUT_SHARES:
+            for width in cut_widths(env):
+                trials.append(await cut_trial(env, clock, share, width))
+    await Timer(8 * env.slow, unit="ps")
+    env.end()
+    board = Scoreboard(env)
+    violations, figures = board.run()
+    for trial in trials:
+        check_cut(board, trial)
+    figures["cut trials"] = len(trials)
+    report(f"cuts src {src_period} ps dst {dst_period} ps", violations, figures)
+    assert len(trials) == len(CUT_CLOCKS) * len(CUT_SHARES) * 2, figures
+    assert figures.get("deliveries at an edge in reset", 0) >= len(CUT_SHARES) * 2, figures
+
+
+def _cut_test(name, src_period, dst_period):
+    async def test(dut):
+        await run_cuts(dut, src_period, dst_period, seed=src_period * 5 + dst_period)
+
+    test.__name__ = test.__qualname__ = name
+    test.__doc__ = (f"src_clk {src_period} ps, dst_clk {dst_period} ps: the reset pin falls across "
+                    "the clock of the take and the clock of dst_valid.")
+    return test
+
+
+CUT_PAIRS = [(FAST_PERIOD, period_for(ratio)) for ratio in CUT_RATIOS] + \
+            [(period_for(ratio), FAST_PERIOD) for ratio in CUT_RATIOS]
+for _src, _dst in CUT_PAIRS:
+    _name = f"reset_in_take_and_valid_clocks_src{_src}_dst{_dst}"
+    globals()[_name] = cocotb.test(_cut_test(_name, _src, _dst), name=_name, timeout_time=1000,
                                    timeout_unit="us")
