@@ -4,8 +4,9 @@ WatchdogDomain steps the wdt_clk domain one edge at a time (enable, prescaler, w
 trip causes, warning, reset request, the strap, core_halted and bad-key synchronizers).
 ClockMonitor steps the clock monitor one clk edge at a time (the synchronized toggle, ON,
 the window timer and count, MON_COUNT, CLOCK). TimedModel places both on the two clocks:
-register-port accesses at clk edges become events acted on at the 3rd wdt_clk edge after
-them, as the crossing table states, and reads of values that lag through the status
+start and service writes at clk edges become events acted on at the 4th wdt_clk edge after
+them (the crossing takes them at the 3rd and hands them on from a flop), a bad key trips at
+the 3rd, as the crossing table states, and reads of values that lag through the status
 snapshot give the set of values the specification allows at that time; the clock monitor
 is exact, as a simulation without metastability shows it. wdt_clk may change its period
 or stop (set_wdt_clock, stop_wdt_clock). Constants are typed in from the specification;
@@ -51,10 +52,12 @@ MON_SETTINGS = {REG_MON_WIN_LO: ("window", 0), REG_MON_WIN_HI: ("window", 8),
                 REG_MON_MAX_LO: ("high", 0), REG_MON_MAX_HI: ("high", 8)}
 MON_DEFAULTS = {"window": 0xFFFF, "low": 1, "high": 0xFFFF}
 COUNTABLE_MARGIN_PS = 1000  # T_wdt >= T_clk + 1 ns: the countable limit
-# Crossing latency: a clk-domain change is used at the 3rd wdt_clk edge after it.
-CROSSING_EDGES = 3
+# Start and service latency: acted on at the 4th wdt_clk edge after the clk edge ending the
+# CTRL or second KEY write clock (the bad-key flag and the pins pass a sync_2ff instead and
+# are used at the 3rd, in WatchdogDomain).
+EVENT_EDGES = 4
 # Snapshot lag and BUSY length, in (clk, wdt_clk) periods.
-SNAPSHOT_LAG = (9, 6)
+SNAPSHOT_LAG = (10, 6)
 BUSY_MAX = (5, 6)
 TRIP_COPY_EXTRA_CLK = 1
 
@@ -363,8 +366,8 @@ class TimedModel:
         self.segments.append((self.first_edge_after(time), time, None))
 
     def acting_edge(self, time):
-        """The wdt_clk edge that acts on a change at `time` (a clk edge or a pin)."""
-        return self.first_edge_after(time) + CROSSING_EDGES - 1
+        """The wdt_clk edge that acts on a start or service sent at the clk edge at `time`."""
+        return self.first_edge_after(time) + EVENT_EDGES - 1
 
     def lag(self, periods):
         clk, wdt = periods
@@ -411,7 +414,7 @@ class TimedModel:
 
     def snapshot_states(self, time):
         """States that a snapshot visible at `time` may carry: those of the edges at most
-        9 clk + 6 wdt_clk periods (one more of each for the sampling) before it, counted
+        10 clk + 6 wdt_clk periods (one more of each for the sampling) before it, counted
         in edges, so that a wdt_clk that has stopped leaves its last states."""
         self.advance(time)
         earliest = time - self.lag(SNAPSHOT_LAG) - self.clk_period - self.wdt_period

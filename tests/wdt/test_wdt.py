@@ -326,15 +326,21 @@ async def reset_wdt_domain(dut):
 async def combined_causes(dut):
     """A slow watchdog clock (7 clk periods): a service and a key byte while BUSY reach
     the watchdog at one edge, in the closed window (EARLY and BAD_KEY) and in the open
-    window (BAD_KEY only, the service is not taken)."""
+    window (BAD_KEY only, the service is not taken). The service is acted on at the 4th
+    wdt_clk edge after its second key byte, a bad key at the 3rd: the key byte is written
+    one wdt_clk clock after the service, mid-clock, while BUSY is still 1."""
     for ticks, expected in ((1, wm.EARLY | wm.BAD_KEY), (4, wm.BAD_KEY)):
         env, config, start = await running(dut, 3, 4, ratio=7, seed=90)
         model = env.model
-        # A clk edge with no wdt_clk edge in the clock after it: both arrive together.
         end = env.service_end_for(start + ticks * (config.prescale + 1) + config.prescale // 2)
-        while model.first_edge_after(end) != model.first_edge_after(end + CLK_PERIOD):
-            end += CLK_PERIOD
         acting = await env.service(end)
-        await env.write(wm.RegKey, wm.KeyFirst)
+        # The clk edge nearest the middle of the wdt_clk clock after the one holding `end`.
+        following = model.first_edge_after(end)
+        key_end = env.clk_rise_near((model.edge_time(following) + model.edge_time(following + 1))
+                                    // 2)
+        assert (model.first_edge_after(key_end) == following + 1
+                and key_end + 2 * CLK_PERIOD < model.edge_time(acting)), (
+            "test set-up: no clk edge puts the bad key on the service's edge")
+        await env.write(wm.RegKey, wm.KeyFirst, end_at=key_end)
         await wait_past_trip(env, acting)
         await finish(env, trips={acting: expected})

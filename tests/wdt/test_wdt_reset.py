@@ -243,8 +243,8 @@ async def start_cut_by_rst_n(dut):
     """rst_n alone, held for 3 wdt_clk periods + 4 clocks, d clocks after the CTRL write
     that sends the start (d from 0 to past the edge that acts on it), wdt_rst_n high. The
     start is delivered with P 3, C 2, O 30 (timeout (2 + 30) x 4 wdt_clk clocks after the
-    edge that acts on it) or, if the reset came before that edge, dropped (the watchdog
-    stays disabled). No trip earlier, so never LATE from zero settings."""
+    edge that acts on it) or, if the reset came before that edge, either that or dropped
+    (the watchdog stays disabled). No trip earlier, so never LATE from zero settings."""
     rng = random.Random(cocotb.RANDOM_SEED)
     rounds = Rounds("start_cut_by_rst_n")
     kinds = {"in flight": 0, "after delivery": 0}
@@ -280,7 +280,7 @@ async def start_cut_by_rst_n(dut):
                       f"STATUS {status:#04x} CAUSE {cause:#04x}; matches {left}")
 
     for ratio in START_RATIOS:
-        for d in range(math.ceil(3 * ratio) + 3):
+        for d in range(math.ceil(wm.EVENT_EDGES * ratio) + 3):
             await rounds.run(one_round(ratio, d, rng.randrange(1 << 16)))
     dut._log.info(f"start_cut_by_rst_n: {kinds}, outcomes {outcomes_seen}")
     rounds.verdict(dut._log)

@@ -205,7 +205,7 @@ class WdtEnv:
         """A clk edge to end the second key byte on so that the watchdog acts on the
         service at (or as near as the clk allows to) `acting_edge`."""
         model = self.model
-        target = model.edge_time(acting_edge - wm.CROSSING_EDGES) + self.wdt_period // 2
+        target = model.edge_time(acting_edge - wm.EVENT_EDGES) + self.wdt_period // 2
         return max(self.clk_rise_near(target), self.earliest_key_end())
 
     async def service_acting_at(self, edge):
@@ -213,8 +213,8 @@ class WdtEnv:
         act on it at exactly wdt_clk edge `edge` (needs a wdt_clk period longer than the
         clk period)."""
         model = self.model
-        end = self.clk_rise_near(model.edge_time(edge - wm.CROSSING_EDGES))
-        if end < model.edge_time(edge - wm.CROSSING_EDGES):
+        end = self.clk_rise_near(model.edge_time(edge - wm.EVENT_EDGES))
+        if end < model.edge_time(edge - wm.EVENT_EDGES):
             end += CLK_PERIOD
         assert model.acting_edge(end) == edge and end >= self.earliest_key_end(), (
             f"test set-up: no clk edge makes a service act at wdt_clk edge {edge}")
