@@ -47,11 +47,13 @@ BLOCKS = {
         released="overseer_wdt.rst_n === 1'b1 && overseer_wdt.wdt_rst_n === 1'b1",
         # wdt_clk runs at about 1.3 clk periods: 12 clk clocks cover its reset release.
         flop_clocks=12,
-        # The crossings' data registers have no reset and are read only with their valid.
-        # The snapshot's loads at the 3rd wdt_clk edge after the release, within the probe's
-        # clocks; the event word's only at the first start or service. Synthesis names that
-        # register after the output it drives (dst_data).
-        unreset=r"\.u_event_cdc\.(data_q|dst_data)"),
+        # The crossings' word registers (data_q at the source, word_q at the destination)
+        # have no reset and are read only with their valid. The snapshot's load at the 3rd
+        # wdt_clk edge after the release and its take in clk a few clocks later fall within
+        # the probe's clocks; the event crossing's data_q loads only at the first start or
+        # service and its word_q at that event's take. Synthesis names word_q after the
+        # output it drives (dst_data).
+        unreset=r"\.u_event_cdc\.(data_q|word_q|dst_data)"),
     "safe_out": dict(
         top="overseer_safe_out", toplevel="overseer_safe_out", root="overseer_safe_out",
         test="test_gls_safe_out", python_paths=["tests/safe_out"],
