@@ -148,12 +148,13 @@ cdc_handshake
                                                                           take & ~dst_rst --> valid_q --> dst_valid
 
 * Source: ``src_valid`` in a clock with ``src_busy`` = 0 loads ``data_q``
-  and raises ``req_q`` at the edge that ends that clock. ``src_valid`` while
-  ``src_busy`` = 1 is ignored (the checker asserts that the user does not do
-  it). ``req_q`` falls at the first edge at which the synchronized
-  acknowledge is 1; ``src_busy`` = ``req_q`` or synchronized acknowledge.
-  ``data_q`` changes only when ``src_busy`` = 0. ``src_valid`` while
-  ``src_rst`` is 1 is not a load.
+  and, out of reset, raises ``req_q`` at the edge that ends that clock.
+  ``src_valid`` while ``src_busy`` = 1 is ignored (the checker asserts that
+  the user does not do it). ``req_q`` falls at the first edge at which the
+  synchronized acknowledge is 1; ``src_busy`` = ``req_q`` or synchronized
+  acknowledge. ``data_q`` changes only when ``src_busy`` = 0. ``src_valid``
+  while ``src_rst`` is 1 still loads ``data_q`` but raises no request: it is
+  dropped.
 * Destination: the crossing *takes* a transfer at the destination edge at
   which the synchronized request is 1 and ``ack_q`` is still 0 (take);
   ``ack_q`` follows the synchronized request one clock later. ``dst_valid``
@@ -189,16 +190,21 @@ cdc_handshake
     change what a user that it does not reach takes at the next edge: a
     ``dst_valid`` = 1 set before the reset asserted is taken whole there,
     and a user that the reset reaches is cleared at that edge anyway.
-    Where the assertion falls within the setup and hold window of the edge
-    that takes a transfer, only ``valid_q`` can go metastable; it has a
-    whole destination clock to resolve before any user reads it, and
-    ``word_q``'s load does not depend on the reset;
+    Where the assertion falls within the setup and hold window of an edge,
+    the flops that the reset clears (``valid_q``, ``ack_q``, the
+    synchronizers) can be caught. Of these a user reads only ``valid_q``,
+    which has a whole destination clock to resolve first; a ``word_q`` load
+    that the others may still enable at the next edge comes after the user
+    has taken ``dst_valid`` there;
   - ``req_q``, ``ack_q``, ``valid_q`` and each ``sync_2ff`` clear at their
     own clock's edges in reset, so each half is flushed before its side
     leaves reset;
-  - ``data_q`` and ``word_q`` have no reset: ``data_q`` changes only at a
-    load, so never under a request that the destination may still sample,
-    and ``word_q`` only at a take.
+  - ``data_q`` and ``word_q`` have no reset, and no reset is a term of
+    their loads, so an asserting reset cannot split either word: ``data_q``
+    loads whenever ``src_valid`` = 1 and ``src_busy`` = 0, in reset too,
+    so never under a request in flight (a destination that may still hold
+    an older request is in reset by the same pin term, and takes nothing to
+    a user), and ``word_q`` loads at every take.
 
   A transfer in flight at a reset is so delivered once, whole, or not at
   all; a request from before a reset is never taken after it. Until the
@@ -224,8 +230,8 @@ Known issues
 
 * The ``cdc_handshake`` bench never puts an edge of the reset pin at the
   instant of a clock edge, never raises ``src_valid`` in a source clock in
-  reset, and has no metastability, so a delivery at the 4th destination edge
-  is never exercised; the proof (``formal/lib``) has arbitrary edge orders
+  reset, and has no metastability, so a take at the 4th destination edge (a
+  delivery at the 5th) is never exercised; the proof (``formal/lib``) has arbitrary edge orders
   but proves safety only.
 * Each companion file list names the ``rtl/lib`` files its block uses, so
   that the block builds alone. A bench that compiles a companion list

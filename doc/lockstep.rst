@@ -3,8 +3,8 @@ Lockstep comparator
 ===================
 
 Two blocks. ``lockstep_cmp`` is a generic comparator with time diversity: it
-delays the master side's outputs by ``DELAY`` clocks, compares them with the
-shadow side's outputs in groups, latches a mismatch with a syndrome per group,
+delays the master side's outputs by ``DELAY`` clocks more than the shadow
+side's, compares the two in groups, latches a mismatch with a syndrome per group,
 and tests itself on command. ``overseer_seq_lockstep`` pairs two
 ``overseer_seq_top`` instances with one ``lockstep_cmp``: the shadow runs
 ``DELAY`` clocks behind the master on the same inputs, only the master drives
@@ -24,8 +24,9 @@ lockstep_cmp
                       +------> enable <--------+
                                   |
    master_data --> delay line --> master_q --+--> force 0 --\
-                   (DELAY clocks)            |               XOR --> OR per group --> mismatch[g]
-   shadow_data ----------------------------- +--> force 1 --/            |       (gated by enable)
+                   (DELAY + 1 clocks)        |               XOR --> OR per group --> mismatch[g]
+   shadow_data --> register ----> shadow_q --+--> force 1 --/            |       (gated by enable)
+                   (1 clock)
                                              ^                           |
                             inject mask -----+   self-test <-------------+--> ERROR, SYNDROME
                                                  (group g, bit b)               lockstep_error
@@ -41,7 +42,8 @@ parameter          default        meaning
 ``GROUP_WIDTHS``   8, 8, 8, 8     packed list, type ``group_widths_t`` (``logic [7:0][7:0]``):
                                   entry g (bits [8g+7:8g]) is the width of group g,
                                   1..255; entries at and above ``GROUPS`` must be 0
-``DELAY``          2              clocks by which the master side is delayed, 1..15
+``DELAY``          2              clocks by which the master side is delayed more than the
+                                  shadow side, 1..15
 =================  =============  ===========================================================
 
 The compared word has ``TOTAL_WIDTH`` = the sum of the group widths, at most
@@ -73,8 +75,10 @@ port                width            domain      meaning
 ==================  ===============  ==========  ============================================
 
 ``lockstep_error`` and ``selftest_error`` are flop outputs. ``master_data`` and
-``shadow_data`` are synchronous to ``clk``; ``master_data`` is registered
-on entry (the delay line), ``shadow_data`` feeds the compare logic directly.
+``shadow_data`` are synchronous to ``clk`` and both registered on entry:
+``master_data`` through the delay line (``DELAY`` + 1 clocks), ``shadow_data``
+through one register. The compare logic and the enable so see flop outputs
+only.
 Each of the three resets passes its own ``reset_sync``: the comparator's view
 of a side's reset is the side's own conditioned reset when the side conditions
 the same pin with the same wrapper, as ``overseer_seq_top`` does.
@@ -125,7 +129,8 @@ Enable
 The comparison is enabled in clock c (COMPARING = 1) exactly when
 
 * the comparator's conditioned reset and the master's conditioned reset were
-  both 0 at each of the edges that end the clocks c - ``DELAY`` .. c - 1, and
+  both 0 at each of the edges that end the clocks c - ``DELAY`` - 1 .. c - 1,
+  and
 * the shadow's conditioned reset was 0 at the edge that ends clock c - 1.
 
 A conditioned reset that asserts inside a clock is 1 at the edge that ends
@@ -136,12 +141,16 @@ side's reset that asserts between two edges cannot change the next state of
 ERROR, SYNDROME or the self-test, which that reset does not reach. The first
 compared clock after the master's reset is the first clock in which the delay
 line holds only master outputs from after that reset; after the shadow's
-reset it is the shadow's second clock out of reset. When either side enters
-reset, the clock in which its reset asserts is still compared (a side's
-outputs change only at ``clk`` edges, as the sequencer's do, so in that
-clock both are still from before the reset), and COMPARING falls at the edge
-that ends it (for the master: before its last pre-reset outputs have left
-the delay line; they are not compared).
+reset it is the first clock in which the shadow register holds a shadow
+output from after it (the shadow's second clock out of reset). When either
+side enters reset, the clock in which its reset asserts is still compared,
+with both operands from before the reset, and COMPARING falls at the edge
+that ends it. A side's own ``reset_sync`` and the comparator's copy of it
+may take a fall inside the setup and hold window of an edge one edge apart;
+the side's first outputs in reset then reach the operands, through the
+registers on entry, only in a clock in which COMPARING is already 0, so a
+reset is never compared as a mismatch. A side's outputs must change only at
+``clk`` edges, as the sequencer's do.
 
 A reset that reaches one side only is not a mismatch while that side is in
 reset; once comparison resumes, the sides' different states are.
@@ -150,9 +159,10 @@ Compare and error latch
 -----------------------
 
 In each clock the comparator forms, from ``master_q`` (``master_data`` of
-``DELAY`` clocks earlier) and ``shadow_data``:
+``DELAY`` + 1 clocks earlier) and ``shadow_q`` (``shadow_data`` of the clock
+before):
 
-* ``mismatch[g]`` = COMPARING and (``master_q`` /= ``shadow_data`` on any bit
+* ``mismatch[g]`` = COMPARING and (``master_q`` /= ``shadow_q`` on any bit
   of group g, after the self-test's injection below);
 * the *real* mismatch: ``mismatch`` without the group being injected into by
   a self-test in this clock (all groups when no self-test runs).
@@ -168,12 +178,12 @@ Latency, in clocks, from a difference on a side's output to ``lockstep_error``:
 ===========================================  ===================================
 difference                                   ``lockstep_error`` = 1 from
 ===========================================  ===================================
-``shadow_data`` differs in clock c           clock c + 1
-``master_data`` differs in clock c           clock c + ``DELAY`` + 1
+``shadow_data`` differs in clock c           clock c + 2
+``master_data`` differs in clock c           clock c + ``DELAY`` + 2
 ===========================================  ===================================
 
-(with COMPARING = 1 in the compared clock, c or c + ``DELAY``). A difference
-lasting one clock is enough.
+(with COMPARING = 1 in the compared clock, c + 1 or c + ``DELAY`` + 1). A
+difference lasting one clock is enough.
 
 Self-test
 ---------
@@ -250,8 +260,9 @@ Reset
 -----
 
 ``rst_n`` clears ERROR, SYNDROME, the self-test (ST_BUSY = 0) and every ST_*
-register, and the enable counter. The delay line is a data pipeline and is
-not reset; the enable rule never compares its contents from before a reset.
+register, and the enable counter. The delay line and the shadow register are
+a data pipeline and are not reset; the enable rule never compares their
+contents from before a reset.
 ``master_rst_n`` and ``shadow_rst_n`` affect only COMPARING, from the edge
 that ends the clock in which they assert; a side reset during a self-test
 abandons it (ST_ABORT).
