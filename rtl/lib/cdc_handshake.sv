@@ -70,10 +70,12 @@ module cdc_handshake #(
   end
 
   // Data without reset: a reset that cleared it could change the word under
-  // a request the destination has already synchronized. It loads only while
-  // the source is out of reset and idle, when no request is in flight.
+  // a request the destination has already synchronized. It loads whenever the
+  // source is idle, in reset too, so that no asserting reset can split it; in
+  // reset the load raises no request, and a destination that may still hold
+  // an older one is in reset by the same pin term.
   always_ff @(posedge src_clk) begin
-    if (!src_rst && src_valid && !src_busy) begin
+    if (src_valid && !src_busy) begin
       data_q <= src_data;
     end
   end
@@ -91,10 +93,10 @@ module cdc_handshake #(
     end
   end
 
-  // Loaded at a take whatever the reset, so an asynchronous reset assertion
-  // near that edge can reach valid_q only, never split the word; valid_q then
-  // has a whole destination clock to resolve before any user reads it. No
-  // reset: the word changes only at a take.
+  // Loaded at a take whatever the reset: a reset asserted near that edge can
+  // catch valid_q, never the word the user reads with it, and valid_q has a
+  // whole destination clock to resolve before any user reads it. No reset:
+  // the word changes only at a take.
   always_ff @(posedge dst_clk) begin
     if (take) begin
       word_q <= data_q;
