@@ -1,5 +1,5 @@
-// lockstep_cmp: compares a master's outputs, delayed by DELAY clocks, with a
-// shadow's outputs in groups; latches the first mismatch with a syndrome per
+// lockstep_cmp: compares a master's outputs, delayed DELAY clocks more than a
+// shadow's, with them in groups; latches the first mismatch with a syndrome per
 // group, and tests its own compare network on command. Flat pins.
 module lockstep_cmp
   import reg_port_pkg::*;
@@ -44,6 +44,7 @@ module lockstep_cmp
   logic                   master_rst;
   logic                   shadow_rst;
   logic [TOTAL_WIDTH-1:0] master_q;
+  logic [TOTAL_WIDTH-1:0] shadow_q;
 
   reset_sync u_rst_sync (
       .clk        (clk),
@@ -76,13 +77,26 @@ module lockstep_cmp
   assign port.read  = reg_read;
   assign reg_rdata  = port.rdata;
 
+  // Both sides are registered on entry, the master DELAY clocks longer: the
+  // compare and the enable then see flop outputs only, and a side's reset
+  // that its own reset_sync takes one edge apart from the comparator's copy
+  // reaches the operands only once the enable has fallen.
   lockstep_delay #(
       .WIDTH(TOTAL_WIDTH),
-      .DELAY(DELAY)
+      .DELAY(DELAY + 1)
   ) u_master_delay (
       .clk     (clk),
       .data_in (master_data),
       .data_out(master_q)
+  );
+
+  lockstep_delay #(
+      .WIDTH(TOTAL_WIDTH),
+      .DELAY(1)
+  ) u_shadow_delay (
+      .clk     (clk),
+      .data_in (shadow_data),
+      .data_out(shadow_q)
   );
 
   lockstep_compare #(
@@ -91,14 +105,14 @@ module lockstep_cmp
       .DELAY       (DELAY),
       .TOTAL_WIDTH (TOTAL_WIDTH)
   ) u_compare (
-      .clk        (clk),
-      .rst        (rst),
-      .master_rst (master_rst),
-      .shadow_rst (shadow_rst),
-      .master_q   (master_q),
-      .shadow_data(shadow_data),
-      .inject     (inject_link),
-      .status     (status_link)
+      .clk       (clk),
+      .rst       (rst),
+      .master_rst(master_rst),
+      .shadow_rst(shadow_rst),
+      .master_q  (master_q),
+      .shadow_q  (shadow_q),
+      .inject    (inject_link),
+      .status    (status_link)
   );
 
   lockstep_selftest #(

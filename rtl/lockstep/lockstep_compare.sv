@@ -13,17 +13,18 @@ module lockstep_compare
     input logic rst,  // comparator
     input logic master_rst,  // master side, conditioned
     input logic shadow_rst,  // shadow side, conditioned
-    input logic [TOTAL_WIDTH-1:0] master_q,  // master word, DELAY clocks old
-    input logic [TOTAL_WIDTH-1:0] shadow_data,
+    input logic [TOTAL_WIDTH-1:0] master_q,  // master word, DELAY + 1 clocks old
+    input logic [TOTAL_WIDTH-1:0] shadow_q,  // shadow word, one clock old
     lockstep_inject_if.compare inject,
     lockstep_status_if.compare status
 );
 
-  localparam int unsigned RunCountWidth = $clog2(DELAY + 1);
+  localparam int unsigned MasterLag = DELAY + 1;
+  localparam int unsigned RunCountWidth = $clog2(MasterLag + 1);
 
   // Edges at which the comparator and the master have both been out of
-  // reset, up to DELAY: once it reaches DELAY the delay line holds only
-  // master words from after the master's reset.
+  // reset, up to MasterLag: once it reaches MasterLag the delay line holds
+  // only master words from after the master's reset.
   logic [RunCountWidth-1:0] run_count_q;
   logic                     shadow_run_q;
   logic                     comparing;
@@ -37,11 +38,13 @@ module lockstep_compare
   always_ff @(posedge clk) begin
     if (rst || master_rst) begin
       run_count_q <= '0;
-    end else if (run_count_q != RunCountWidth'(DELAY)) begin
+    end else if (run_count_q != RunCountWidth'(MasterLag)) begin
       run_count_q <= run_count_q + 1'b1;
     end
   end
 
+  // The shadow was out of reset at the last edge, so shadow_q holds a word
+  // from after its reset.
   always_ff @(posedge clk) begin
     if (shadow_rst) begin
       shadow_run_q <= 1'b0;
@@ -53,11 +56,11 @@ module lockstep_compare
   // Flops only, no reset term: the resets assert asynchronously, and ERROR,
   // SYNDROME and the self-test, which the side resets do not reach, must not
   // see the enable change between two edges.
-  assign comparing  = shadow_run_q && (run_count_q == RunCountWidth'(DELAY));
+  assign comparing  = shadow_run_q && (run_count_q == RunCountWidth'(MasterLag));
 
   // The injected bit is forced to 0 on the master side and 1 on the shadow
   // side, so the difference exists whatever the two sides output.
-  assign difference = (master_q & ~inject.mask) ^ (shadow_data | inject.mask);
+  assign difference = (master_q & ~inject.mask) ^ (shadow_q | inject.mask);
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     localparam int unsigned Offset = group_offset(GROUP_WIDTHS, g);
