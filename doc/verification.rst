@@ -248,12 +248,21 @@ bench                           level and parameters          checks
                                                               reset of either domain in operation; EARLY and
                                                               BAD_KEY at one edge
 ``wdt_reset``                   ``overseer_wdt``              transfers cut by a reset: ``rst_n`` alone during a
-                                                              start (ratios 2.6 to 4.4, every offset across three
+                                                              start (ratios 2.6 to 4.4, every offset across four
                                                               ``wdt_clk`` periods); both pins for a clock or less
                                                               after a trip (ratios 5.2 to 6.9, 0 to 200 clocks
                                                               after it); ``rst_n`` shorter than a clock after a
                                                               service (``wdt_clk`` 6.6 to 7.4 times faster);
                                                               outcomes against the model, delivered or dropped
+``wdt_handover``                ``overseer_wdt``              ``rst_n`` alone falling at five points of the
+                                                              ``wdt_clk`` clock in which a start or a service is
+                                                              handed to ``wdt_core`` (``core_link.event_valid``
+                                                              = 1), at six ratios (``wdt_clk`` 3.0, 1.45 and 6.2
+                                                              times slower, 1.6, 3.0 and 6.7 times faster): the
+                                                              event input changes only at ``wdt_clk`` rising
+                                                              edges and is taken at the 3rd edge; the event is
+                                                              acted on whole at the 4th or dropped, against the
+                                                              model
 ``cdc_handshake``               ``tb_cdc_handshake``: two     16 clock pairs (ratios 1.09 to 7.93, both ways),
                                 ``reset_sync`` from one pin,  each with 200 reset pulses (40 % shorter than
                                 ``cdc_handshake`` of 8 bits   either clock, mid-transfer, one clock stopped in

@@ -562,12 +562,18 @@ Known issues
   wiring`_.
 * The register-port address widened from 4 to 5 bits for the monitor's
   registers: a master that drives only 4 address bits reaches none of them.
-* ``wdt_reset`` pulses ``rst_n`` alone and both pins together, never
-  ``wdt_rst_n`` alone; where a start or service is in flight at the reset
-  it accepts the event delivered or dropped, as `Resets`_ allows (the
-  crossing's own bench holds it to the stricter rule of `cdc_handshake`_).
+* ``wdt_reset`` and ``wdt_handover`` pulse ``rst_n`` alone (``wdt_reset``
+  also both pins together), never ``wdt_rst_n`` alone; where a start or
+  service is in flight at the reset they accept the event delivered or
+  dropped, as `Resets`_ allows (the crossing's own bench holds it to the
+  stricter rule of `cdc_handshake`_).
+* ``wdt_handover`` runs without delays: it shows that an ``rst_n`` fall
+  between two ``wdt_clk`` edges neither changes the watchdog domain's event
+  input nor splits the event, not what a fall within a flop's setup and
+  hold window does; 60 rounds (six ratios, five points, start and
+  service).
 * The benches (``wdt_directed``, ``wdt_sweep``, ``wdt_clock_monitor``,
-  ``wdt_reset``, ``system_wdt``) place every
+  ``wdt_reset``, ``wdt_handover``, ``system_wdt``) place every
   ``clk`` edge on an even and every ``wdt_clk`` edge on an odd picosecond, so
   the two clocks never share an edge, and a simulation has no metastability:
   only the 4th-edge start and service latency is exercised, never the 5th.

@@ -82,8 +82,8 @@ WDT_BENCHES = "wdt_directed wdt_clock_monitor"
 ICAP_BENCHES = "icap_c4 icap_fifo_c4"
 ICAP_FIFO_BENCHES = "icap_fifo_c4 icap_c4"
 COMPANION_BENCH_OF = {
-    # The unit bench and the watchdog's reset bench are the ones that cut transfers by resets.
-    "rtl/lib/cdc_handshake.sv": "cdc_handshake wdt_reset " + WDT_BENCHES,
+    # The unit bench and the watchdog's reset benches are the ones that cut transfers by resets.
+    "rtl/lib/cdc_handshake.sv": "cdc_handshake wdt_reset wdt_handover " + WDT_BENCHES,
     "rtl/wdt/wdt_clock_mon.sv": "wdt_clock_monitor wdt_directed",
     "rtl/lib/ram_1rnw_flop.sv": ICAP_FIFO_BENCHES,
     "rtl/icap/icap_fifo.sv": ICAP_FIFO_BENCHES,
