@@ -233,6 +233,21 @@ Known issues
   reset, and has no metastability, so a take at the 4th destination edge (a
   delivery at the 5th) is never exercised; the proof (``formal/lib``) has arbitrary edge orders
   but proves safety only.
+* Every flop has a synchronous reset, and each ``reset_sync`` asserts its
+  reset asynchronously, without a clock. A reset that asserts inside the
+  setup and hold window of a clock edge can so reach the flops of one
+  register group at that edge and at the next one; for that clock the group
+  holds a mix of reset and running values. No flop that a reset does not
+  reach takes a next state that depends combinationally on it (the
+  handshake's outputs, the lockstep enable and the scrubber's select are
+  flop outputs for that reason), but such a mixed group is taken by a
+  consumer on another reset, one clock later, wherever one exists. The
+  places found by an RTL review: the watchdog's clk copy of the trip and
+  CAUSE (`Windowed watchdog`_ known issues), a bridge command to a target on another
+  reset (`MMIO bridge`_ known issues), and the sequencer's PROG_WRITE burst
+  into the program memory (the verification plan's known issues). No
+  simulation shows them (zero delay, no metastability), and they are not
+  mended.
 * Each companion file list names the ``rtl/lib`` files its block uses, so
   that the block builds alone. A bench that compiles a companion list
   together with the sequencer's lists reads ``sync_2ff`` and ``reset_sync``

@@ -236,6 +236,14 @@ Known issues
 
 * Address bits above a target's register-port width are not checked; a
   program that sets them reaches an alias of a register.
+* A fall of the bridge's ``rst_n`` inside the setup and hold window of the
+  ``clk`` edge that takes a command can reset part of the command, address
+  and data registers at that edge and not the state: one ``tgt_write`` (or
+  field write) can then go out with a partly reset address or data. It
+  matters only for a target that is not reset with the bridge; a target on
+  the same ``rst_n`` is reset at the next edge. This is the asynchronous
+  assertion of a synchronous reset (see `Companion blocks`_, Known issues),
+  found by an RTL review; no simulation shows it.
 * A status write that loses ``RETRY_LIMIT`` + 1 times leaves no DONE in CMD;
   the program finds out only by a time-out (``status_lost`` is a pin, not a
   register).

@@ -139,7 +139,7 @@ loaded at every edge with (T = Q3 and SELECT): it is 1 in the second clock
 of a read whose first clock had SELECT = 1, and 0 in every other clock.
 The block's reset is not a term: it clears T and FIRST_OK at the first
 ``clk`` edge in reset, so WANT and SELECT are 0 from that edge on, and the
-shim is transparent for the rest of its reset (`Reset`_). SELECT is so a
+shim is transparent for the rest of its reset (see Reset below). SELECT is so a
 function of flops and of the sequencer's outputs only, and an asynchronous
 assertion of the reset cannot change ``mem_addr`` or ``mem_re`` between two
 edges.

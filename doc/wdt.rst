@@ -550,6 +550,15 @@ Known issues
   watchdog domain is kept until the next service).
 * A bad key followed by a reset of either domain within about three
   ``wdt_clk`` periods may be dropped (the crossing is flushed by the reset).
+* The clk copy of the trip and CAUSE is taken from the held snapshot one
+  clock after it loads, and the snapshot register is cleared by the
+  crossings' reset, which ``wdt_rst_n`` alone also asserts. A fall of
+  ``wdt_rst_n`` inside the setup and hold window of the ``clk`` edge that
+  loads the first tripped snapshot can reset part of that register at that
+  edge: TRIPPED can then be latched with CAUSE partly recorded, until
+  ``rst_n``. This is the asynchronous assertion of a synchronous reset (see
+  `Companion blocks`_, Known issues), found by an RTL review; no simulation
+  shows it.
 * STATUS.OPEN and COUNT may come from different snapshots when they are read
   in two accesses; COUNT_LO and COUNT_HI always come from one.
 * The clock monitor counts exactly only up to the countable limit (35.55 MHz
