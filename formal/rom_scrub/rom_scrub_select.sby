@@ -1,7 +1,8 @@
 # The select rule on overseer_rom_scrub: the select is never 1 in a clock with
-# rom_re, rom_we, reset or core_running = 0, nor in the clock after rom_re, and
-# every memory pin then carries the sequencer's value: k-induction with every
-# input free after an initial reset. Run from this directory:
+# rom_re, rom_we or core_running = 0, in the clock after rom_re or in a clock
+# after an edge in reset, and every memory pin then carries the sequencer's
+# value: k-induction with every input free after an initial reset. Run from
+# this directory:
 # sby -f rom_scrub_select.sby
 [options]
 mode prove

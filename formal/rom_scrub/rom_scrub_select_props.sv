@@ -1,8 +1,8 @@
 // rom_scrub_select_props: the select rule of overseer_rom_scrub as clocked
 // immediate assertions for SymbiYosys, bound into the top: the select is
-// never 1 in a clock with rom_re, rom_we, reset or core_running = 0, nor in
-// the clock after rom_re; every memory pin then carries the sequencer's value,
-// and the write side and read data are wires in every clock.
+// never 1 in a clock with rom_re, rom_we or core_running = 0, in the clock
+// after rom_re, or in a clock after an edge in reset; every memory pin then
+// carries the sequencer's value; the write side and read data are wires.
 module rom_scrub_select_props
   import rom_scrub_pkg::*;
 (
@@ -24,11 +24,13 @@ module rom_scrub_select_props
 
   logic past_valid = 1'b0;
   logic past_rom_re;
+  logic past_rst;
   logic sequencer_owns;
 
   always_ff @(posedge clk) begin
     past_valid  <= 1'b1;
     past_rom_re <= rom_re;
+    past_rst    <= rst;
   end
 
   // The design starts in reset; every input is free afterwards.
@@ -39,8 +41,10 @@ module rom_scrub_select_props
   end
 
   // A fetch or host clock, the clock after a read enable, a write, a halted
-  // core or the block's reset: the memory belongs to the sequencer.
-  assign sequencer_owns = rom_re || past_rom_re || rom_we || !core_running || rst;
+  // core or a clock after an edge in reset: the memory belongs to the
+  // sequencer. The clock in which rst_n falls is not one of them: the reset is
+  // no term of the select, and it keeps what the select rule gave it.
+  assign sequencer_owns = rom_re || past_rom_re || rom_we || !core_running || past_rst;
 
   always_ff @(posedge clk) begin
     if (past_valid) begin

@@ -1,6 +1,7 @@
 // overseer_rom_scrub_checker: the pins of the bus shim: the select rule, the
-// sequencer's values on every memory pin in and after a fetch clock, the
-// wires, and the cut-word rule. A clock edge before reset is never checked.
+// sequencer's values on every memory pin in and after a fetch clock and after
+// an edge in reset, memory pins that move only at an edge or with the
+// sequencer, the wires, and the cut-word rule. Nothing before reset is checked.
 module overseer_rom_scrub_checker
   import rom_scrub_pkg::*;
 (
@@ -43,8 +44,15 @@ module overseer_rom_scrub_checker
 
   a_select_rule :
   assert property (@(posedge clk) disable iff (!reset_seen)
-    select |-> core_running && !rom_re && !rom_we && !rst)
+    select |-> core_running && !rom_re && !rom_we)
   else $error("overseer_rom_scrub: select high against the sequencer");
+
+  // The reset is no term of the select: the first edge in reset clears the
+  // tracker, so the select is 0 in every clock after an edge in reset, while
+  // the clock in which rst_n falls keeps what the select rule gave it.
+  a_select_after_reset_edge :
+  assert property (@(posedge clk) disable iff (!reset_seen) $past(rst) |-> !select)
+  else $error("overseer_rom_scrub: select high in a clock after an edge in reset");
 
   a_select_after_fetch :
   assert property (@(posedge clk) disable iff (!reset_seen) $past(rom_re) |-> !select)
@@ -52,7 +60,9 @@ module overseer_rom_scrub_checker
 
   a_fetch_pins :
   assert property (@(posedge clk) disable iff (!reset_seen)
-    (rom_re || rom_we || !core_running || rst) |-> mem_addr == rom_addr && mem_re == rom_re)
+    (rom_re || rom_we || !core_running || $past(
+      rst
+  )) |-> mem_addr == rom_addr && mem_re == rom_re)
   else $error("overseer_rom_scrub: a memory pin left the sequencer's value");
 
   a_after_fetch_pins :
@@ -60,6 +70,52 @@ module overseer_rom_scrub_checker
       rom_re
   ) |-> mem_addr == rom_addr && mem_re == rom_re)
   else $error("overseer_rom_scrub: scrubber address in the clock after a fetch");
+
+  // The memory's input flops are not reset with the shim: its address and read
+  // enable may change only at a clk edge or with a sequencer-side input, never
+  // between two edges on their own (an asynchronous fall of rst_n included).
+  // An event control on every input of the mux and on the pins, with the last
+  // values kept here, so that the order in which the simulator wakes this
+  // block within one time step does not matter: a pin change must come in the
+  // time step of a clk rise or of a sequencer-side change.
+  logic    [RomAddrWidth-1:0] seen_rom_addr;
+  logic                       seen_rom_re;
+  logic                       seen_rom_we;
+  logic                       seen_core_running;
+  logic                       seen_clk;
+  logic    [RomAddrWidth-1:0] seen_mem_addr;
+  logic                       seen_mem_re;
+  realtime                    cause_time;
+  logic                       cause_now;
+  logic                       pins_moved;
+
+  always @(clk or rom_addr or rom_re or rom_we or core_running or mem_addr or mem_re) begin
+    cause_now = (clk && !seen_clk) || (rom_addr != seen_rom_addr) || (rom_re != seen_rom_re)
+        || (rom_we != seen_rom_we) || (core_running != seen_core_running);
+    if (cause_now) begin
+      cause_time = $realtime;
+    end
+    pins_moved = (mem_addr != seen_mem_addr) || (mem_re != seen_mem_re);
+    if (reset_seen && pins_moved) begin
+      a_pins_move_at_edges :
+      assert (cause_time == $realtime)
+      else
+        $error(
+            "overseer_rom_scrub: mem_addr %h mem_re %b moved at %0t; last edge or input %0t",
+            mem_addr,
+            mem_re,
+            $realtime,
+            cause_time
+        );
+    end
+    seen_clk          = clk;
+    seen_rom_addr     = rom_addr;
+    seen_rom_re       = rom_re;
+    seen_rom_we       = rom_we;
+    seen_core_running = core_running;
+    seen_mem_addr     = mem_addr;
+    seen_mem_re       = mem_re;
+  end
 
   // A word enters the CRC only after a clean read: the shim's read enable in
   // the first clock, its address held in the second, both selected, and the

@@ -1,6 +1,7 @@
 // rom_scrub_slot_checker: the slot tracker follows Q1 (rom_re of a running
 // core) through Q2..Q4; a stolen read is two selected clocks at one address
-// with the read enable in the first; a word is sampled only from such a read.
+// with the read enable in the first; a word is sampled only from such a read;
+// an edge in reset clears the tracker, so a read cut by the reset is not taken.
 module rom_scrub_slot_checker
   import rom_scrub_pkg::*;
 (
@@ -90,11 +91,31 @@ module rom_scrub_slot_checker
   ) |-> word_valid_q)
   else $error("rom_scrub_slot: clean read not sampled");
 
+  // The reset is no term of the select: the first edge in reset clears T and
+  // FIRST_OK, and the word of a read in the clock in which rst_n fell is not
+  // sampled, whichever of its two clocks that was.
+  a_reset_edge_clears :
+  assert property (@(posedge clk) disable iff (!reset_seen) $past(
+      rst
+  ) |-> phase_q == SlotNone && !first_ok_q && !word_valid_q && !select)
+  else $error("rom_scrub_slot: tracker, first clock or word kept across an edge in reset");
+
   c_cut :
   cover property (@(posedge clk) disable iff (rst) select && phase_q == SlotQ3 ##1 !select);
   c_not_started :
   cover property (@(posedge clk) disable iff (rst) phase_q == SlotQ3 && read_want && !select);
   c_clean :
   cover property (@(posedge clk) disable iff (rst) word_valid_q);
+  // rst_n fell in the first or the second clock of a stolen read.
+  c_reset_in_first_clock :
+  cover property (@(posedge clk) disable iff (!reset_seen)
+    select && phase_q == SlotQ3 && rst && !$past(
+      rst
+  ));
+  c_reset_in_second_clock :
+  cover property (@(posedge clk) disable iff (!reset_seen)
+    select && phase_q == SlotQ4 && rst && !$past(
+      rst
+  ));
 
 endmodule
