@@ -2,7 +2,10 @@
 specification's Program-memory CRC scrubber chapter. clock(pins, access, rst_n) gives one
 clock's outputs, then steps over its ending edge. The running CRC is kept in binascii's
 form (C is its complement) and each word is folded in by binascii.crc32 over its two
-bytes, low byte first. Register numbers are typed in from the specification."""
+bytes, low byte first. Register numbers are typed in from the specification. The block's
+reset is no term of SELECT: the clock in which rst_n falls keeps the select rule's pins,
+and the first edge in reset clears T and FIRST_OK, so SELECT is 0 in every clock after an
+edge in reset."""
 
 import binascii
 from dataclasses import dataclass, field
@@ -129,6 +132,7 @@ class RomScrubModel:
         self.release_meta = 0
         self.release_sync = 0
         self.known = False
+        self.edge_in_reset = False  # the edge that began the present clock was in reset
         self.reset()
 
     # -- state ------------------------------------------------------------------------------
@@ -174,6 +178,12 @@ class RomScrubModel:
         """The internal reset in a clock: at once while rst_n is low, and until the second
         edge after it rises."""
         return not rst_n or not self.release_sync
+
+    @property
+    def after_reset_edge(self):
+        """The present clock follows an edge in reset: SELECT is 0 and the memory has the
+        sequencer's address and read enable (`Select rule`_, `Reset`_)."""
+        return self.edge_in_reset
 
     def set_memory(self, memory):
         self.memory = list(memory)
@@ -232,11 +242,18 @@ class RomScrubModel:
             self._next[name] = value
 
     # -- one clock --------------------------------------------------------------------------
-    def select_of(self, pins, rst):
+    def select_of(self, pins):
+        """SELECT from T, R, FIRST_OK, the pass state and the sequencer's pins only: the
+        reset reaches it through the flops that the first edge in reset clears. None
+        before the first edge in reset, while those flops are unknown, unless a pin forces
+        it to 0."""
+        if pins.rom_re or pins.rom_we or not pins.core_running:
+            return 0
+        if not self.known:
+            return None
         want = ((self.tracker == T_Q3 and self.state == RUN)
                 or (self.tracker == T_Q4 and self.first_ok))
-        return int(bool(want and pins.core_running and not pins.rom_re and not pins.rom_we
-                        and not self.prev_re and not rst))
+        return int(bool(want and not self.prev_re))
 
     def mem_data_for(self, mem_addr):
         if self.sync_memory:
@@ -248,12 +265,15 @@ class RomScrubModel:
         rst = self.in_reset(rst_n)
         if not rst_n:
             self.release_meta = self.release_sync = 0
-        select = self.select_of(pins, rst)
-        if select:
+        select = self.select_of(pins)
+        if select is None:
+            mem_addr = mem_re = mem_data = None
+        elif select:
             mem_addr, mem_re = self.addr, int(self.tracker == T_Q3)
         else:
             mem_addr, mem_re = pins.rom_addr & ADDR_MASK, pins.rom_re
-        mem_data = self.mem_data_for(mem_addr)
+        if select is not None:
+            mem_data = self.mem_data_for(mem_addr)
         self._next = {}
         self._running = pins.core_running
         rdata = self.port.strobe(access)
@@ -263,15 +283,20 @@ class RomScrubModel:
                           self.pass_done_q if known else None,
                           rdata if known else None, select)
         if rst:
+            # A stolen read in this clock still reads at its end (the memory takes its
+            # address), but its word is not taken: the reset wins at this edge.
             self.reset()
             self.known = True
         else:
             self._edge(pins, select, mem_data)
+        self.edge_in_reset = rst
         # The memory, which no reset touches.
-        if mem_re:
+        if mem_re is None:
+            self.sync_read = None
+        elif mem_re:
             self.sync_read = self.memory[mem_addr]
         if pins.rom_we:
-            self.memory[mem_addr] = pins.rom_wdata & WORD_MASK
+            self.memory[pins.rom_addr & ADDR_MASK] = pins.rom_wdata & WORD_MASK
         if rst_n:
             self.release_sync = self.release_meta
             self.release_meta = 1

@@ -2,13 +2,16 @@
 bus (seq_bus), a register-port master and the model, in lock-step. Inputs change at
 falling edges; every clock's outputs are read in one word and compared with the model,
 and checked directly against the chapter's pass-through rules (write pins and rom_data are
-wires, the sequencer owns the memory pins in its clocks, each fetch gets its own word)."""
+wires, the sequencer owns the memory pins in its clocks, each fetch gets its own word).
+PinTimes records, at simulation time, when the memory pins and the sequencer-side inputs
+change and when clk rises, for the checks between two edges."""
 
 import random
 
+import cocotb
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import ReadOnly, Timer
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from model import rom_scrub_model as rm
 from model.reg_port import PortSample, check_clock
@@ -19,6 +22,10 @@ HALF_PERIOD = CLK_PERIOD // 2
 RESET_CLOCKS = 3
 INPUTS = ("rst_n", "reg_addr", "reg_wdata", "reg_write", "reg_read", "rom_addr", "rom_re",
           "rom_we", "rom_wdata", "core_running", "bench_fetch")
+# The shim's sequencer-side inputs and its multiplexed memory pins, as tb_rom_scrub names
+# them (the harness can play the core, so the shim's inputs are its scrub_* nets).
+SEQUENCER_SIDE = ("scrub_rom_addr", "scrub_rom_re", "scrub_rom_we", "scrub_core_running")
+MEMORY_PINS = ("mem_addr", "mem_re")
 # Fields of tb_rom_scrub.observed, least significant first: (name, width).
 OBSERVED = (("rdata", 8), ("pass_done", 1), ("crc_error", 1), ("rom_data", 14),
             ("mem_data", 14), ("mem_wdata", 14), ("mem_we", 1), ("mem_re", 1),
@@ -37,6 +44,68 @@ def decode(word):
 
 def random_image(rng):
     return [rng.randrange(1 << 14) for _ in range(rm.WORDS)]
+
+
+def now_ps():
+    return int(round(get_sim_time("ps")))
+
+
+class PinTimes:
+    """While started: (time in ps, value) of every change of the memory pins and of the
+    shim's sequencer-side inputs, and the time of every clk rise, from value-change
+    callbacks, so that nothing depends on the clocks the bench samples."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.changes = {name: [] for name in SEQUENCER_SIDE + MEMORY_PINS}
+        self.rises = []
+        self.tasks = []
+
+    def start(self):
+        now = now_ps()
+        for name, changes in self.changes.items():
+            changes.append((now, int(getattr(self.dut, name).value)))
+            self.tasks.append(cocotb.start_soon(self._watch(name, changes)))
+        self.tasks.append(cocotb.start_soon(self._rises()))
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+        self.tasks = []
+
+    async def _watch(self, name, changes):
+        signal = getattr(self.dut, name)
+        while True:
+            await signal.value_change
+            changes.append((now_ps(), int(signal.value)))
+
+    async def _rises(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.rises.append(now_ps())
+
+    def value_at(self, name, time):
+        """The value of a watched signal at the end of the time step `time`."""
+        value = None
+        for when, seen in self.changes[name]:
+            if when > time:
+                break
+            value = seen
+        return value
+
+    def moves_between_edges(self):
+        """(time, pin) of every change of a memory pin in a time step with neither a clk rise
+        nor a change of a sequencer-side input: the chapter forbids them all."""
+        causes = set(self.rises)
+        for name in SEQUENCER_SIDE:
+            causes.update(when for when, _ in self.changes[name][1:])
+        return [(when, name) for name in MEMORY_PINS for when, _ in self.changes[name][1:]
+                if when not in causes]
+
+    def sequencer_moves(self, first, last):
+        """Times of sequencer-side changes in first < time < last."""
+        return sorted(when for name in SEQUENCER_SIDE for when, _ in self.changes[name][1:]
+                      if first < when < last)
 
 
 class ScrubEnv:
@@ -60,6 +129,9 @@ class ScrubEnv:
         self.reads = []  # (clock, addr, value) of every register read
         self.trace = None  # a list: (clock, pins, outputs seen, bus phase) per clock, when set
         self.halted_clocks = 0  # clocks stepped with core_running = 0
+        # The test drives rst_n itself at a time of its own; step() then only tells the
+        # model its level for the clock.
+        self.reset_pin_by_test = False
 
     # -- bring-up ---------------------------------------------------------------------------
     async def start(self, image=None):
@@ -115,7 +187,8 @@ class ScrubEnv:
         stepped. Returns the read data of a read."""
         pins = self.bus.pins()
         clock = self.clocks
-        self._drive("rst_n", self.rst_n)
+        if not self.reset_pin_by_test:
+            self._drive("rst_n", self.rst_n)
         for name in ("rom_addr", "rom_re", "rom_we", "rom_wdata", "core_running"):
             self._drive(name, getattr(pins, name))
         if access is not None:
@@ -128,7 +201,7 @@ class ScrubEnv:
             self._drive("reg_read", 0)
         await ReadOnly()
         seen = decode(int(self.dut.observed.value))
-        in_reset = self.model.in_reset(self.rst_n)
+        after_reset_edge = self.model.after_reset_edge
         expected = self.model.clock(pins, access, self.rst_n)
         where = f"clock {clock}"
         for name in COMPARED:
@@ -137,7 +210,7 @@ class ScrubEnv:
                 raise AssertionError(
                     f"{where}: {name} = {seen[name]:#x}, model {value:#x} (pins {pins}, "
                     f"access {access}, select {expected.select}, state {self.model.state})")
-        self._check_rules(pins, seen, access, in_reset, where)
+        self._check_rules(pins, seen, access, after_reset_edge, where)
         if seen["pass_done"]:
             self.pass_done_clocks.append(clock)
         if not pins.core_running:
@@ -152,13 +225,15 @@ class ScrubEnv:
         await Timer(CLK_PERIOD, unit="ps")
         return seen["rdata"] if access is not None and not access.write else None
 
-    def _check_rules(self, pins, seen, access, in_reset, where):
-        """The pass-through rules, independent of the model."""
+    def _check_rules(self, pins, seen, access, after_reset_edge, where):
+        """The pass-through rules, independent of the model. The sequencer owns the memory
+        pins in a clock with rom_re, rom_we or R = 1 or core_running = 0, and in every
+        clock after an edge in reset (not in the clock in which rst_n falls)."""
         assert seen["mem_we"] == pins.rom_we and seen["mem_wdata"] == pins.rom_wdata, (
             f"{where}: write pins not passed through")
         assert seen["rom_data"] == seen["mem_data"], f"{where}: rom_data is not mem_data"
         sequencer_owns = (pins.rom_re or pins.rom_we or not pins.core_running
-                          or self.last_pins.rom_re or in_reset)
+                          or self.last_pins.rom_re or after_reset_edge)
         if sequencer_owns:
             assert seen["mem_addr"] == pins.rom_addr and seen["mem_re"] == pins.rom_re, (
                 f"{where}: the memory has {seen['mem_addr']:#05x}/re {seen['mem_re']} in a "

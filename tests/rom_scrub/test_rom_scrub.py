@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, Timer
 
 from model import rom_scrub_model as rm
-from scrub_env import CLK_PERIOD, ScrubEnv, random_image
+from scrub_env import CLK_PERIOD, HALF_PERIOD, PinTimes, ScrubEnv, now_ps, random_image
 
 # The chapter's check values: (words in address order, CRC-32 of the image).
 CHECK_WORDS = [0x0000, 0x3FFF, 0x1234, 0x2A5C]
@@ -839,33 +839,50 @@ async def atomic_reads(dut):
 
 @cocotb.test()
 async def reset_in_operation(dut):
-    """rst_n falls in the first clock of a stolen read: the memory has the sequencer's
-    address in that very clock; crc_error and pass_done are 0 from the first edge; the
-    release is at the second edge after rst_n rises (a write in the clock before it is
-    lost, one after it lands); every register reads its reset value; the sequencer keeps
-    running through the reset; the first stolen read is in Q3 of the first slot after a
-    start."""
+    """rst_n falls in the first clock of a stolen read (pulses of 1 and 5 clocks) or in its
+    second (2 clocks): the reset is no term of the select, so in that clock the memory has
+    the stolen read (A, read enable in the first clock only), and from the first edge in
+    reset the sequencer's address and read enable; crc_error and pass_done are 0 from the
+    first edge; the release is at the second edge after rst_n rises (a write in the clock
+    before it is lost, one after it lands); every register reads its reset value; the
+    sequencer keeps running through the reset; the first stolen read is in Q3 of the first
+    slot after a start, and the pass after the reset matches binascii."""
     env = await fresh(dut, 16)
     model = env.model
     await env.run_core()
-    for pulse in (1, 2, 5):
+    for pulse, phase in ((1, 3), (2, 4), (5, 3)):
         await env.set_range(0x400, 0x40F)
         await env.set_ref(0x12345678)
         await env.write(rm.REG_CTRL, rm.CTRL_CONT)
         await env.wait_results(1)
         assert env.last_outputs["crc_error"] == 1
-        await env.run_until(lambda: model.tracker == rm.T_Q3 and model.state == rm.RUN
-                            and env.bus.phase == 2, 100, "a stolen read next")
+        if phase == 3:
+            await env.run_until(lambda: model.tracker == rm.T_Q3 and model.state == rm.RUN
+                                and env.bus.phase == 2, 100, "a stolen read next")
+        else:
+            await env.run_until(lambda: model.tracker == rm.T_Q4 and model.first_ok
+                                and env.bus.phase == 3, 100, "a stolen read's second clock")
+        addr = model.addr
         env.rst_n = 0
         env.trace = []
         await env.step()
+        # The clock of the fall keeps what the select rule gave it.
+        assert env.last_outputs["mem_addr"] == addr, (
+            f"Q{phase} of the fall: mem_addr {env.last_outputs['mem_addr']:#05x}, the stolen "
+            f"read's {addr:#05x}")
+        assert env.last_outputs["mem_re"] == int(phase == 3)
+        if pulse == 1:
+            env.rst_n = 1
+        await env.step()
+        # The first edge in reset gave the memory back to the sequencer.
         assert env.last_outputs["mem_addr"] == env.last_pins.rom_addr
-        assert env.last_outputs["mem_re"] == 0
-        await env.idle(pulse - 1)
-        # rst_n rises: a write in the second clock after it is still in reset, one in the
-        # third lands.
-        env.rst_n = 1
-        await env.idle(1)
+        assert env.last_outputs["mem_re"] == env.last_pins.rom_re
+        if pulse > 1:
+            await env.idle(pulse - 2)
+            env.rst_n = 1
+            await env.idle(1)
+        # rst_n has risen: a write in the second clock after it is still in reset, one in
+        # the third lands.
         await env.write(rm.REG_GAP_HI, 0x33)
         await env.write(rm.REG_GAP_LO, 0x5A)
         assert env.last_outputs["crc_error"] == 0 and env.last_outputs["pass_done"] == 0
@@ -878,13 +895,130 @@ async def reset_in_operation(dut):
         # crc_error fell at the first edge of the reset (checked in the clocks since).
         assert all(entry[2]["crc_error"] == 0 for entry in env.trace[1:])
         env.trace = None
-        await env.set_range(0x400, 0x403)
         reads = len(model.events.reads)
+        await env.set_range(0x400, 0x403)
         await env.write(rm.REG_CTRL, rm.CTRL_SINGLE)
         started = env.clocks
-        await env.wait_results(1, 100)
+        result, = await env.wait_results(1, 100)
         first = model.events.reads[reads]
         assert first.addr == 0x400 and first.clock - started <= 3
+        expected = env.expected_crc(0x400, 0x403)
+        assert result.value == expected and await env.read_result() == expected, (
+            f"pass after the reset: {result.value:#010x}, binascii {expected:#010x}")
+    finish(env)
+
+
+# Points of a clock at which rst_n falls, in ps after the clk rise that begins it: just
+# after that edge, a quarter in, just before, at and just after the falling edge (where the
+# bench drives its inputs), three quarters in, and just before the edge that ends it.
+FALL_OFFSETS = (1, CLK_PERIOD // 4, HALF_PERIOD - 1, HALF_PERIOD, HALF_PERIOD + 1,
+                3 * CLK_PERIOD // 4, CLK_PERIOD - 1)
+
+
+async def fall_at(env, delay_ps, falls):
+    """rst_n low `delay_ps` from now, at a time of the test's own."""
+    await Timer(delay_ps, unit="ps")
+    env.dut.rst_n.value = 0
+    env.driven["rst_n"] = 0
+    falls.append(now_ps())
+
+
+def check_no_move_between_edges(times, where):
+    moves = times.moves_between_edges()
+    if moves:
+        when, pin = moves[0]
+        before = max((rise for rise in times.rises if rise < when), default=None)
+        raise AssertionError(
+            f"{where}: {pin} changed at {when} ps, between the clk rises at {before} ps and "
+            f"{before + CLK_PERIOD if before is not None else None} ps, with rom_addr, rom_re, "
+            f"rom_we and core_running held ({len(moves)} such changes: {moves[:4]})")
+
+
+@cocotb.test()
+async def reset_inside_stolen_read(dut):
+    """rst_n falls at seven points inside the first clock (T = Q3) and inside the second
+    clock (T = Q4) of a stolen read, the sequencer running on: from value-change times,
+    mem_addr and mem_re do not change between two clk edges while rom_addr, rom_re, rom_we
+    and core_running hold (the reset is no term of the select), they keep the stolen read
+    up to the edge that ends the clock of the fall and have the sequencer's values from that
+    edge, the first in reset, on; a synchronous memory still takes the read of a first
+    clock; the cut word is not taken: after the release the registers are at reset and the
+    next pass over the range matches binascii."""
+    env = await fresh(dut, 19)
+    model = env.model
+    start, end = 0x5A0, 0x5AF
+    await env.run_core()
+    scenarios = [(phase, offset) for phase in (3, 4) for offset in FALL_OFFSETS]
+    for phase, offset in scenarios:
+        await env.set_range(start, end)
+        await env.write(rm.REG_CTRL, rm.CTRL_CONT)
+        if phase == 3:
+            # The next clock is Q2 of a slot in RUN, so the one after is a selected Q3.
+            await env.run_until(lambda: env.bus.phase == 1 and model.tracker == rm.T_Q2
+                                and model.state == rm.RUN, 200, "Q2 before a stolen read")
+        else:
+            await env.run_until(lambda: env.bus.phase == 2 and model.tracker == rm.T_Q3
+                                and model.state == rm.RUN, 200, "a stolen read next")
+        # The test is at a falling edge: the clk rise in half a period begins the clock of
+        # the fall, the one after it ends that clock.
+        begin = now_ps() + HALF_PERIOD
+        finish_edge = begin + CLK_PERIOD
+        where = f"rst_n falling {offset} ps into Q{phase} of a stolen read"
+        times = PinTimes(dut)
+        times.start()
+        falls = []
+        env.reset_pin_by_test = True
+        cocotb.start_soon(fall_at(env, HALF_PERIOD + offset, falls))
+        await env.step()  # the clock before the clock of the fall, out of reset
+        check_no_move_between_edges(times, where)
+        addr = model.addr
+        env.rst_n = 0  # for the model: the edge that ends the next clock is in reset
+        await env.step()  # the clock of the fall
+        in_fall = env.last_outputs
+        check_no_move_between_edges(times, where)
+        await env.step()  # the first clock after an edge in reset
+        after = env.last_outputs
+        pins_after = env.last_pins
+        await env.idle(1)
+        times.stop()
+        check_no_move_between_edges(times, where)
+        assert falls == [begin + offset], f"{where}: rst_n fell at {falls}, not {begin + offset}"
+        assert begin in times.rises and finish_edge in times.rises, (
+            f"{where}: clk rises {times.rises[:4]}, expected {begin} and {finish_edge}")
+        assert not times.sequencer_moves(begin, finish_edge), (
+            f"{where}: the sequencer-side inputs moved in the clock of the fall")
+        # Up to the edge that ends the clock of the fall: the stolen read, as the select
+        # rule gives it; from that edge on: the sequencer's values.
+        read_enable = int(phase == 3)
+        for time in (begin, falls[0], finish_edge - 1):
+            held = (times.value_at("mem_addr", time), times.value_at("mem_re", time))
+            assert held == (addr, read_enable), (
+                f"{where}: memory pins {held} at {time} ps, the stolen read is "
+                f"({addr:#05x}, {read_enable})")
+        assert (in_fall["mem_addr"], in_fall["mem_re"]) == (addr, read_enable)
+        sequencer = (times.value_at("scrub_rom_addr", finish_edge),
+                     times.value_at("scrub_rom_re", finish_edge))
+        given = (times.value_at("mem_addr", finish_edge), times.value_at("mem_re", finish_edge))
+        assert given == sequencer, (
+            f"{where}: memory pins {given} at the first edge in reset, the sequencer's "
+            f"{sequencer}")
+        assert (after["mem_addr"], after["mem_re"]) == (pins_after.rom_addr,
+                                                        pins_after.rom_re)
+        if env.sync_memory and phase == 3:
+            # The read enable of the clock of the fall took A at its ending edge.
+            assert after["rom_data"] == env.image[addr], (
+                f"{where}: the memory's output {after['rom_data']:#06x}, w(A) "
+                f"{env.image[addr]:#06x}")
+        elif not env.sync_memory:
+            assert in_fall["rom_data"] == env.image[addr]
+        # The release, then nothing of the cut word is left.
+        env.reset_pin_by_test = False
+        env.rst_n = 1
+        await env.idle(2)
+        assert not model.in_reset(1)
+        assert await env.read(rm.REG_STATUS) == 0, f"{where}: STATUS after the release"
+        assert await env.read(rm.REG_COUNT_LO) == 0 and await env.read_result() == 0
+        await single_pass(env, start, end)
     finish(env)
 
 
