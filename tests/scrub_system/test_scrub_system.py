@@ -382,12 +382,48 @@ async def stolen_read_cuts(dut):
     await env.stop()
 
 
+async def reset_in_stolen_read(env, phase, set_level, what):
+    """rst_n (through set_level) falls at the falling edge inside the first (phase 3) or the
+    second (phase 4) clock of the next stolen read, with the real sequencer on the other
+    side: in that clock the memory keeps the stolen read (the reset is no term of the
+    select), and from the first edge in reset it has the sequencer's address and read
+    enable (the model checks every clock; this checks those two by name)."""
+    seen = {}
+
+    def watch(clock, fields):
+        scrub = env.scrub
+        if "clock" not in seen:
+            # The model is at the next clock: a selected first clock, or a second clock.
+            if scrub.state == rm.RUN and (scrub.tracker == rm.T_Q3 if phase == 3 else
+                                          scrub.tracker == rm.T_Q4 and scrub.first_ok):
+                seen.update(clock=clock + 1, addr=scrub.addr)
+                set_level(0)
+        elif clock in (seen["clock"], seen["clock"] + 1):
+            seen[clock] = fields
+
+    env.watchers.append(watch)
+    await env.wait_for(lambda: len(seen) == 4, 64, f"{what}: a stolen read", step=1)
+    env.watchers.remove(watch)
+    fall, after = seen[seen["clock"]], seen[seen["clock"] + 1]
+    where = f"{what} falling in Q{phase} of the stolen read of {seen['addr']:#05x}"
+    held = (fall["mem_addr"], fall["mem_re"])
+    if held != (seen["addr"], int(phase == 3)):
+        raise BenchError(f"{where}: the memory had {held} in the clock of the fall")
+    if (after["mem_addr"], after["mem_re"]) != (after["rom_addr"], after["rom_re"]):
+        raise BenchError(f"{where}: the memory had ({after['mem_addr']:#05x}, "
+                         f"{after['mem_re']}) after the first edge in reset, the sequencer "
+                         f"({after['rom_addr']:#05x}, {after['rom_re']})")
+
+
 @cocotb.test()
 async def reset_in_operation(dut):
-    """A reset of the scrubber alone in the middle of a pass: the running program and its
-    fetches are not disturbed (the shim is a wire through its reset), the registers are
-    at their reset values and no pass runs (CONT = 0); then a reset of the whole system
-    while running: the program configures again and the passes match."""
+    """A reset of the scrubber alone in the middle of a pass, falling inside the first clock
+    of a stolen read: the memory keeps that read to the end of its clock, then the
+    sequencer's values; the running program and its fetches are not disturbed (the shim
+    is a wire through its reset), the registers are at their reset values and no pass runs
+    (CONT = 0); then two resets of the whole system while running, the second falling
+    inside the second clock of a stolen read: each time the program configures again and
+    the passes match."""
     first, last = DATA_START, DATA_START + 255
     env = await start(dut, 16, first, last)
     expected = signature(env.image[first:last + 1])
@@ -395,7 +431,7 @@ async def reset_in_operation(dut):
     await env.wait_for(lambda: env.scrub.state == rm.RUN and env.scrub.addr > first + 40,
                        1200, "the middle of a pass", step=8)
     retires = env.counts.retires
-    env.set_scrub_reset(0)
+    await reset_in_stolen_read(env, 3, env.set_scrub_reset, "the scrubber's rst_n")
     await env.clocks(3)
     env.set_scrub_reset(1)
     await env.clocks(400)
@@ -418,6 +454,12 @@ async def reset_in_operation(dut):
     env.set_reset(1)
     await env.wait_configured()
     check_passes(env, await env.wait_passes(2, 2400), expected, "passes after reset")
+    # Again, in the middle of a pass, falling inside the second clock of a stolen read.
+    await reset_in_stolen_read(env, 4, env.set_reset, "the system's rst_n")
+    await env.clocks(3)
+    env.set_reset(1)
+    await env.wait_configured()
+    check_passes(env, await env.wait_passes(2, 2400), expected, "passes after the second reset")
     rounds = env.isa.ram[LOOPS]
     await env.wait_for(lambda: env.isa.ram[LOOPS] != rounds, 3000, "a round of the loop")
     check_record_clean(env, "record after reset", expected)
