@@ -670,7 +670,9 @@ leaves the sequencer's value in such a clock, and that a cut word never
 enters C (``rom_scrub_select.sby``, ``rom_scrub_cut.sby``); and that LOCK
 never falls, freezes REF, START, END, GAP and CONT, and keeps ERROR, with
 ``crc_error`` = (ERROR /= 0) (``rom_scrub_lock.sby``). All three are
-k-induction proofs. Each proven property is also a concurrent assertion in
+k-induction proofs. A multiclock proof with ``clk`` and ``rst_n`` free in
+every step (``rom_scrub_edges.sby``) shows that ``mem_addr`` and ``mem_re``
+change only at a ``clk`` edge or with a sequencer-side input. Each proven property is also a concurrent assertion in
 the bound checkers.
 
 Tests (from this chapter)

@@ -352,7 +352,12 @@ bench                           level and parameters          checks
                                                               RANGE_ERR; continuous passes with gaps; SINGLE and
                                                               DONE; LEARN, match and mismatch; LOCK; a program
                                                               load aborting a pass; the self-test; atomic reads;
-                                                              reset in operation; PASS_COUNT wrap; every clock
+                                                              reset in operation, ``rst_n`` falling in the first
+                                                              and the second clock of a stolen read; ``rst_n``
+                                                              falling at seven points inside each of those
+                                                              clocks, the memory pins (from value-change times)
+                                                              held between edges and given back at the first
+                                                              edge in reset; PASS_COUNT wrap; every clock
                                                               against the model and the pass-through rules
 ``rom_scrub_random_*``          MEM_SYNC 0 (async) and 1      random sequencer and register traffic with soft
                                 (sync)                        errors, LEARN, SELFTEST, LOCK and block resets;
@@ -390,7 +395,9 @@ bench                           level and parameters          checks
                                 async, sync,                  found by the next pass, ``crc_error`` forcing the
                                 sync_every_clock memory       driver safe; program loads; stolen reads cut by the
                                                               host's run control; reset of the scrubber alone and
-                                                              of the system; every slot against the ISA model;
+                                                              of the system, falling inside the first and the
+                                                              second clock of a stolen read; every slot against
+                                                              the ISA model;
                                                               ``_sync_every_clock``: the passes and the corrupted
                                                               word only
 ``dualch_system``               ``tb_dualch_system``, PAIRS   a program arms two pairs (equivalent and antivalent)
@@ -963,10 +970,20 @@ the bound-checker assertions that restate them as concurrent SVA.
      - the same
    * - ``rom_scrub/rom_scrub_select.sby``: ``overseer_rom_scrub``
      - k-induction, depth 4
-     - SELECT is never 1 in a clock with ``rom_re``, ``rom_we``, reset or
-       ``core_running`` = 0, nor in the clock after ``rom_re``; ``mem_addr``
-       and ``mem_re`` then carry the sequencer's values; ``mem_we``,
-       ``mem_wdata`` and ``rom_data`` are wires in every clock
+     - SELECT is never 1 in a clock with ``rom_re`` or ``rom_we`` = 1 or
+       ``core_running`` = 0, in the clock after ``rom_re``, or in a clock
+       after an edge in reset; ``mem_addr`` and ``mem_re`` then carry the
+       sequencer's values; ``mem_we``, ``mem_wdata`` and ``rom_data`` are
+       wires in every clock
+   * - ``rom_scrub/rom_scrub_edges.sby`` (``prove``, ``cover``):
+       ``overseer_rom_scrub``, multiclock, every input (``clk`` and
+       ``rst_n`` included) free in every step, any initial state
+     - k-induction, depth 4; cover, depth 40
+     - ``mem_addr`` and ``mem_re`` change only in a step with a ``clk`` rise
+       or a change of ``rom_addr``, ``rom_re``, ``rom_we`` or
+       ``core_running``, so a fall of ``rst_n`` never moves them between two
+       edges; the cover task reaches such a fall while the shim holds the
+       pins, after an edge in reset
    * - ``rom_scrub/rom_scrub_cut.sby``: ``overseer_rom_scrub``
      - k-induction, depth 8
      - a word enters the CRC only in the clock after a clean two-clock read,
