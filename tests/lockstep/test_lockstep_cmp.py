@@ -60,8 +60,10 @@ async def test_register_map(dut):
 @cocotb.test()
 async def test_enable_timing(dut):
     """COMPARING in every clock around the releases: the shadow released DELAY - 1, DELAY
-    and DELAY + 1 clocks after the master, before it, the comparator released last, and
-    each side reset in operation (COMPARING falls in its first clock). A difference while
+    and DELAY + 1 clocks after the master, before it, the comparator released last (the
+    first compared clock after the shadow's release is its second clock out of reset),
+    and each reset asserted in operation (the clock in which it asserts is still
+    compared; COMPARING falls at the edge that ends it). A difference while
     COMPARING = 0 is never latched."""
     env = CmpEnv(dut, seed=2)
     await env.start()
@@ -98,14 +100,18 @@ async def test_enable_timing(dut):
         await env.status()
         comparing.append(env.log[-1].comparing)
     first = comparing.index(1)
-    # Released at clock DELAY, the shadow's conditioner releases 2 clocks later.
-    assert first == delay + lm.RESET_SYNC_CLOCKS, f"first compared clock {first}"
-    # A side reset in operation: COMPARING falls in its first clock.
+    # Released at clock DELAY, the shadow's conditioner releases 2 clocks later (its first
+    # clock out of reset); the shadow's second clock out of reset is the first compared.
+    assert first == delay + lm.RESET_SYNC_CLOCKS + 1, f"first compared clock {first}"
+    # A reset asserted in operation, in the middle of a clock: that clock is still
+    # compared, the next one is not.
     for name in ("master_rst_n", "shadow_rst_n", "rst_n"):
         await env.status()
         env.pins[name] = 0
         await env.status()
-        assert env.log[-1].comparing == 0, f"{name}: COMPARING still 1"
+        assert env.log[-1].comparing == 1, f"{name}: the clock of the fall not compared"
+        await env.status()
+        assert env.log[-1].comparing == 0, f"{name}: COMPARING still 1 after the fall"
         env.pins[name] = 1
         await env.until_comparing()
     assert int(dut.lockstep_error.value) == 0
@@ -235,11 +241,13 @@ async def test_selftest_pass(dut):
 @cocotb.test()
 async def test_selftest_abandon(dut):
     """A side reset during the self-test abandons it (ST_ABORT, no verdict); a comparator
-    reset during it clears every self-test register."""
+    reset during it clears every self-test register. The clock in which the reset
+    asserts is still judged, so the reset comes before the last clock of the self-test
+    (the next clock, the first not compared, is then still one of it)."""
     env = await started(dut, seed=5)
     for name in ("master_rst_n", "shadow_rst_n", "rst_n"):
         await start_selftest(env)
-        await env.idle(env.rng.randrange(2 * env.total))
+        await env.idle(env.rng.randrange(2 * env.total - 1))
         env.pins[name] = 0
         await env.idle(2)
         env.pins[name] = 1

@@ -16,8 +16,8 @@ from top.top_env import load_source, poke, pulse_irq, set_pc
 REG = fm.debug_register
 TOTAL_WIDTH = sum(lm.PAIR_WIDTHS)
 # Clocks from the rst_n rise to the first compared clock: the pair's reset table (edge
-# 4 + DELAY, compared from the clock after it) with the pin driven between edges.
-FIRST_COMPARED_EDGE = 4 + DELAY
+# 5 + DELAY, compared from the clock after it) with the pin driven between edges.
+FIRST_COMPARED_EDGE = 5 + DELAY
 CMP_REGISTER_PORT_EDGE = 4
 
 
@@ -160,7 +160,7 @@ async def test_selftest(dut):
 async def test_reset_in_operation(dut):
     """rst_n pulsed at random times while a program runs and a frame is on the line: the
     comparator's register port answers from the clock after edge 4, COMPARING rises in
-    the clock after edge 4 + DELAY exactly, no mismatch before or after, and the pair
+    the clock after edge 5 + DELAY exactly, no mismatch before or after, and the pair
     then works as the frame model says from the reset state, halted or (boot strap low)
     running from 0x000."""
     env = await started(dut, seed=206)

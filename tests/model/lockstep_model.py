@@ -124,8 +124,12 @@ class LockstepCmpModel:
         self.cmp_reset = ResetConditioner()
         self.master_reset = ResetConditioner()
         self.shadow_reset = ResetConditioner()
-        # Resets active (comparator or master) in the last DELAY clocks, newest last.
+        # Comparator or master reset active at the edges ending the last DELAY clocks,
+        # newest last, and the shadow's at the edge ending the last clock: the enable rule
+        # looks at edges only, so a reset that asserts inside clock c still leaves clock c
+        # compared.
         self.blocked = [True] * delay
+        self.shadow_blocked = True
         self.master_line = [None] * delay  # master_data of the last DELAY clocks
         self.known = False
         # A planted fault on the groups' mismatch signals (a bench forces the net): groups
@@ -178,7 +182,7 @@ class LockstepCmpModel:
         master_active = self.master_reset.active(master_rst_n)
         shadow_active = self.shadow_reset.active(shadow_rst_n)
         blocked_now = cmp_active or master_active
-        comparing = int(not blocked_now and not any(self.blocked) and not shadow_active)
+        comparing = int(not any(self.blocked) and not self.shadow_blocked)
         self.comparing = comparing
         master_q = self.master_line[0]
         injected_group = None
@@ -223,6 +227,7 @@ class LockstepCmpModel:
                 self.st_bit = 0
                 self.st_clean = 0
         self.blocked = self.blocked[1:] + [blocked_now]
+        self.shadow_blocked = shadow_active
         self.master_line = self.master_line[1:] + [master_data]
         self.cmp_reset.push(rst_n)
         self.master_reset.push(master_rst_n)
