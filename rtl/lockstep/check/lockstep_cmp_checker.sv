@@ -1,6 +1,7 @@
 // lockstep_cmp_checker: the enable rule, the error latch and its syndrome,
 // and the self-test's injection, timing and verdict, as the specification
-// states them. The first edge, which may come before reset, is not checked.
+// states them; COMPARING and the latched status change only at clk edges.
+// The first edge, which may come before reset, is not checked.
 module lockstep_cmp_checker
   import lockstep_pkg::*;
 #(
@@ -28,8 +29,15 @@ module lockstep_cmp_checker
     input logic [     GROUPS-1:0] st_syndrome
 );
 
-  // Consecutive clocks before this one without a comparator or master reset.
+  // Consecutive edges before this clock at which neither the comparator's nor
+  // the master's conditioned reset was 1, and the shadow's at the last edge: the
+  // enable rule looks only at resets sampled at edges, so a reset that asserts
+  // inside a clock leaves that clock compared.
   int unsigned quiet_clocks;
+  bit shadow_rst_seen;
+  // Time of the last rising edge of clk: COMPARING and the latched status change
+  // only in that time step, never when a side's reset asserts between edges.
+  realtime last_edge_time;
   bit [7:0] edges_seen;
   bit [11:0] busy_clocks;  // clocks of the running self-test before this one
   bit started;
@@ -39,13 +47,20 @@ module lockstep_cmp_checker
   logic st_miss;
 
   initial begin
-    quiet_clocks = 0;
-    edges_seen   = '0;
-    busy_clocks  = '0;
+    quiet_clocks    = 0;
+    shadow_rst_seen = 1'b1;
+    edges_seen      = '0;
+    busy_clocks     = '0;
+    last_edge_time  = 0;
   end
 
   always @(posedge clk) begin
-    quiet_clocks <= (rst || master_rst) ? 0 : quiet_clocks + 1;
+    last_edge_time <= $realtime;
+  end
+
+  always @(posedge clk) begin
+    quiet_clocks    <= (rst || master_rst) ? 0 : quiet_clocks + 1;
+    shadow_rst_seen <= shadow_rst;
     if (edges_seen != 8'hFF) begin
       edges_seen <= edges_seen + 1'b1;
     end
@@ -60,8 +75,18 @@ module lockstep_cmp_checker
 
   a_enable_rule :
   assert property (@(posedge clk) disable iff (!history_valid)
-    comparing == (!rst && !master_rst && !shadow_rst && (quiet_clocks >= DELAY)))
+    comparing == (!shadow_rst_seen && (quiet_clocks >= DELAY)))
   else $error("lockstep_cmp: COMPARING does not follow the enable rule");
+
+  // Simulation only: a change between two edges has no clocked form, so each
+  // change is compared with the time of the last edge.
+  always @(comparing or error or syndrome or st_busy or st_abort or st_error) begin
+    if (started) begin
+      a_status_at_edges :
+      assert ($realtime == last_edge_time)
+      else $error("lockstep_cmp: COMPARING or the latched status changed between clk edges");
+    end
+  end
 
   a_no_mismatch_when_disabled :
   assert property (@(posedge clk) disable iff (!started) !comparing |-> detected == '0)
