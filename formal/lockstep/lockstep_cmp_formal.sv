@@ -34,8 +34,13 @@ module lockstep_cmp_formal
   logic [2:0] in_reset;
   logic shadow_rst_n;
   logic master_out_of_reset;
-  // Comparator or master in reset, in each of the last DELAY clocks.
+  // A pin is constant within a step, so in_reset of a step is the conditioned
+  // reset at the edge that ends that clock: a reset asserting inside a clock is
+  // 1 at that edge. Comparator or master in reset at the edges ending each of
+  // the last DELAY clocks (index 0: the last clock), and the shadow at the edge
+  // ending the last clock.
   logic [DELAY-1:0] reset_seen;
+  logic shadow_reset_seen;
   logic comparing_expected;
   logic [TOTAL_WIDTH-1:0] data_history[DELAY];
   logic valid_history[DELAY];
@@ -48,16 +53,20 @@ module lockstep_cmp_formal
   assign reset_pins = {shadow_rst_n, master_rst_n, rst_n};
   assign in_reset = ~(reset_pins & release_second);
   assign master_out_of_reset = !in_reset[1];
-  assign comparing_expected = (in_reset == '0) && (reset_seen == '0);
+  // The enable rule: compared in clock c exactly when the comparator and the
+  // master were out of reset at the edges ending c - DELAY .. c - 1 and the
+  // shadow at the edge ending c - 1; nothing of clock c itself.
+  assign comparing_expected = (reset_seen == '0) && !shadow_reset_seen;
 
   always_ff @(posedge clk) begin
-    first_clock      <= 1'b0;
-    release_first    <= reset_pins;
-    release_second   <= reset_pins & release_first;
-    reset_seen[0]    <= in_reset[0] || in_reset[1];
-    data_history[0]  <= master_data;
-    valid_history[0] <= master_out_of_reset;
-    rst_n_history[0] <= master_rst_n;
+    first_clock       <= 1'b0;
+    release_first     <= reset_pins;
+    release_second    <= reset_pins & release_first;
+    reset_seen[0]     <= in_reset[0] || in_reset[1];
+    shadow_reset_seen <= in_reset[2];
+    data_history[0]   <= master_data;
+    valid_history[0]  <= master_out_of_reset;
+    rst_n_history[0]  <= master_rst_n;
     for (int i = 1; i < DELAY; i++) begin
       data_history[i]  <= data_history[i-1];
       valid_history[i] <= valid_history[i-1];
