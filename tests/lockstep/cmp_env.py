@@ -4,18 +4,26 @@ compared with the clock-level model of tests/model in every clock.
 
 Inputs for clock c are driven at its falling edge and hold until the next one, so the
 value at the edge ending clock c is the one driven; outputs are read after the drive, in
-the same clock, where the register port's read data is valid."""
+the same clock, where the register port's read data is valid. A reset pin may instead fall
+at a chosen time inside a clock, and EdgeOnlyMonitor fails a test as soon as a watched
+signal changes other than in the time step of a rising edge of clk."""
 
 import os
 import random
 
+import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, Timer
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, ValueChange
 
 from model import lockstep_model as lm
 from model.reg_port import PortSample, check_clock
 
 CLOCK_PS = 27126
+
+
+def now_ps():
+    return int(round(get_sim_time("ps")))
 
 
 def bench_widths():
@@ -72,12 +80,21 @@ class CmpEnv:
         return self.word()
 
     async def clock(self, master=None, shadow=None, write=0, read=0, addr=0, wdata=0,
-                    **pins):
+                    falls=None, **pins):
         """One clock. master: the master word (default random); shadow: the shadow word
-        (default the master word of DELAY clocks ago, i.e. no difference). Returns the
-        checked outputs of this clock."""
+        (default the master word of DELAY clocks ago, i.e. no difference). falls: reset
+        pins that fall inside this clock, each at its time in ps after the rising edge
+        that starts it (0 < time < CLOCK_PS), instead of at the falling edge; the model
+        takes them low at the edge that ends the clock. Returns the checked outputs of
+        this clock."""
         dut = self.dut
         self.pins.update(pins)
+        falls = falls or {}
+        for name, at_ps in falls.items():
+            if not 0 < at_ps < CLOCK_PS:
+                raise ValueError(f"{name} falls {at_ps} ps into the clock")
+            self.pins[name] = 0
+            cocotb.start_soon(self._fall_at(name, at_ps))
         if master is None:
             master = self.word()
         if shadow is None:
@@ -87,7 +104,8 @@ class CmpEnv:
             action()
         self.pending.clear()
         for name, level in self.pins.items():
-            getattr(dut, name).value = level
+            if name not in falls:
+                getattr(dut, name).value = level
         dut.master_data.value = master
         dut.shadow_data.value = shadow
         self.drive_port(write, read, addr, wdata)
@@ -109,6 +127,11 @@ class CmpEnv:
         self.clock_index += 1
         self.log.append(expected)
         return expected
+
+    async def _fall_at(self, name, at_ps):
+        await RisingEdge(self.dut.clk)
+        await Timer(at_ps, unit="ps")
+        getattr(self.dut, name).value = 0
 
     async def idle(self, clocks, **kwargs):
         for _ in range(clocks):
@@ -143,3 +166,42 @@ class CmpEnv:
             if await self.status() & lm.STATUS_COMPARING:
                 return
         raise AssertionError("COMPARING never rose")
+
+
+class EdgeOnlyMonitor:
+    """Watches signals continuously: a change that is not in the time step of a rising
+    edge of clk fails the test at once. The clock is the bench's, of period CLOCK_PS, so
+    the rising edges are those at a whole number of periods from the first one seen.
+    Signals that also follow the bench's own drives (the register port's read data
+    follows reg_addr and reg_read, driven at the falling edge) may change at the falling
+    edge as well."""
+
+    def __init__(self, dut, signals, driven=()):
+        self.dut = dut
+        self.first_rise = None
+        self.changes = {name: 0 for name in signals}
+        self.driven = set(driven)
+        self.tasks = [cocotb.start_soon(self._rises())]
+        self.tasks += [cocotb.start_soon(self._watch(name, handle))
+                       for name, handle in signals.items()]
+
+    async def _rises(self):
+        await RisingEdge(self.dut.clk)
+        self.first_rise = now_ps()
+
+    async def _watch(self, name, handle):
+        while True:
+            await ValueChange(handle)
+            if self.first_rise is None:
+                continue
+            offset = (now_ps() - self.first_rise) % CLOCK_PS
+            allowed = (0, CLOCK_PS // 2) if name in self.driven else (0,)
+            if offset not in allowed:
+                raise AssertionError(
+                    f"{name} changed to {handle.value} at {now_ps()} ps, {offset} ps after "
+                    "the last rising edge of clk")
+            self.changes[name] += 1
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()

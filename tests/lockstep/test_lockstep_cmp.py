@@ -1,16 +1,22 @@
 """Unit tests of lockstep_cmp against the clock-level model: the register map, the enable
 timing around each side's reset release, the latency and syndrome of a difference on
 either side in every group, the self-test's pass, abandon and fail paths, reset in
-operation, and random sequences. Every output is compared with the model in every clock;
-the tests add the specification's figures (latencies, self-test length) on top."""
+operation, a reset falling inside a clock (COMPARING, ERROR and SYNDROME watched
+continuously for a change between edges), and random sequences. Every output is compared
+with the model in every clock; the tests add the specification's figures (latencies,
+self-test length) on top."""
 
 import cocotb
 from cocotb.handle import Force, Release
 
-from cmp_env import CmpEnv
+from cmp_env import CLOCK_PS, CmpEnv, EdgeOnlyMonitor
 from model import lockstep_model as lm
 
 RESET_NAMES = ("rst_n", "master_rst_n", "shadow_rst_n")
+SIDE_RESETS = ("master_rst_n", "shadow_rst_n")
+# Where a reset pin falls inside a clock, in ps after the rising edge that starts it:
+# before and after the falling edge (where the bench drives), never at an edge.
+FALL_POINTS = tuple(eighths * CLOCK_PS // 8 for eighths in (1, 3, 5, 7))
 
 
 async def started(dut, seed):
@@ -377,3 +383,185 @@ async def test_selftest_fail(dut):
     assert status == lm.STATUS_COMPARING | lm.STATUS_ERROR | lm.STATUS_ST_DONE, (
         f"STATUS {status:#04x}")
     assert await env.read(lm.REG_SYNDROME) == all_groups
+
+
+def edge_monitor(env):
+    """COMPARING (the comparator's net and, through a held STATUS read, the read data),
+    lockstep_error and the SYNDROME flops, each allowed to change only at a rising edge
+    of clk (the read data also at the falling edge, where the bench drives the port)."""
+    dut = env.dut
+    return EdgeOnlyMonitor(dut, {
+        "COMPARING (u_compare.comparing)": dut.u_compare.comparing,
+        "reg_rdata": dut.reg_rdata,
+        "lockstep_error": dut.lockstep_error,
+        "SYNDROME (u_compare.syndrome_q)": dut.u_compare.syndrome_q,
+    }, driven=("reg_rdata",))
+
+
+async def clear_error(env):
+    """A comparator reset, so that the next difference latches ERROR again."""
+    env.pins["rst_n"] = 0
+    await env.idle(1)
+    env.pins["rst_n"] = 1
+    await env.until_comparing()
+
+
+async def difference_at_fall(env, name, at_ps, group, master_side, **read):
+    """A one-bit difference in group, on the master side (its word DELAY clocks before)
+    or the shadow side, in the clock in which the reset pin name falls at_ps into the
+    clock. Returns the STATUS read in that clock."""
+    bit = env.rng.randrange(env.model.widths[group])
+    shadow = None
+    if master_side:
+        word = env.word()
+        await env.clock(master=word, **read)
+        # The shadow shows the true word DELAY clocks later; the master differed.
+        env.master_history[-1] = word ^ flip(env, group, bit)
+        await env.idle(env.delay - 1, **read)
+    else:
+        shadow = env.lagged_master() ^ flip(env, group, bit)
+    await env.clock(shadow=shadow, falls={name: at_ps}, **read)
+    return int(env.dut.reg_rdata.value)
+
+
+async def clocks_around_fall(env, name, selftest):
+    """Four falls of the reset pin name inside a clock, each with a real difference in
+    that clock where one can be seen; with selftest, each during a self-test."""
+    model = env.model
+    rng = env.rng
+    read = dict(read=1, addr=lm.REG_STATUS)
+    dut = env.dut
+    total = env.total
+    for index, at_ps in enumerate(FALL_POINTS):
+        where = f"{name} falling {at_ps} ps into a clock"
+        if model.error:
+            await clear_error(env)
+        if not selftest:
+            await env.idle(2, **read)
+            group = rng.randrange(model.groups)
+            status = await difference_at_fall(env, name, at_ps, group, index % 2 == 1, **read)
+            assert status & lm.STATUS_COMPARING, f"{where}: STATUS {status:#04x} in that clock"
+            await env.clock(**read)
+            status = int(dut.reg_rdata.value)
+            assert not status & lm.STATUS_COMPARING, f"{where}: still comparing after it"
+        else:
+            # In an injection clock, a clean clock, and the self-test's last clock.
+            where += " of a self-test"
+            await start_selftest(env)
+            if index == len(FALL_POINTS) - 1:
+                step = 2 * total - 1
+            else:
+                step = 2 * rng.randrange(total) + index % 2
+            # The fall in clock s + 1 + step, the STATUS read held from clock s + 1 on.
+            await env.idle(step, **read)
+            injected = None if step % 2 else model.group_of_bit(step // 2)
+            others = [group for group in range(model.groups) if group != injected]
+            group = rng.choice(others) if others else None
+            if group is None:
+                await env.clock(falls={name: at_ps}, **read)
+                status = int(dut.reg_rdata.value)
+            else:
+                status = await difference_at_fall(env, name, at_ps, group, False, **read)
+            assert status & lm.STATUS_COMPARING and status & lm.STATUS_ST_BUSY, (
+                f"{where}: STATUS {status:#04x} in that clock")
+            await env.clock(**read)
+            status = int(dut.reg_rdata.value)
+            last = step == 2 * total - 1
+            if last:
+                assert status & lm.STATUS_ST_DONE and not status & lm.STATUS_ST_ABORT, (
+                    f"{where}: the self-test's last clock not judged, STATUS {status:#04x}")
+            else:
+                assert status & lm.STATUS_ST_BUSY, (
+                    f"{where}: abandoned at the edge ending that clock, STATUS {status:#04x}")
+            await env.clock(**read)
+            status = int(dut.reg_rdata.value)
+            if not last:
+                assert status & lm.STATUS_ST_ABORT and not status & lm.STATUS_ST_BUSY, (
+                    f"{where}: not abandoned at the edge ending the next clock, "
+                    f"STATUS {status:#04x}")
+            assert int(dut.selftest_error.value) == 0, f"{where}: selftest_error"
+        if group is not None:
+            assert int(dut.lockstep_error.value) == 1, (
+                f"{where}: the difference in that clock was not latched")
+            syndrome = int(dut.u_compare.syndrome_q.value)
+            assert syndrome == 1 << group, f"{where}: SYNDROME {syndrome:#x}, group {group}"
+            await env.idle(1, **read)
+            assert await env.read(lm.REG_SYNDROME) == 1 << group
+        env.pins[name] = 1
+        await env.until_comparing()
+
+
+def check_watched(dut, monitor, falls, errors):
+    """The watch saw COMPARING fall and rise at each reset, and ERROR and SYNDROME change
+    as often as the test made them: it watched the signals it was meant to."""
+    changes = dict(monitor.changes)
+    monitor.stop()
+    dut._log.info("changes seen, each at a rising edge of clk: %s", changes)
+    assert changes["COMPARING (u_compare.comparing)"] >= 2 * falls, changes
+    assert changes["lockstep_error"] >= errors, changes
+    assert changes["SYNDROME (u_compare.syndrome_q)"] >= errors, changes
+    assert changes["reg_rdata"] >= 2 * falls, changes
+
+
+async def side_reset_inside_clock(dut, name, seed, selftest):
+    env = await started(dut, seed=seed)
+    monitor = edge_monitor(env)
+    await clocks_around_fall(env, name, selftest)
+    # A difference in each fall outside a self-test; in a self-test at least in the
+    # clean clocks. ERROR rises and is cleared again for each.
+    errors = len(FALL_POINTS) if not selftest else 2
+    check_watched(dut, monitor, len(FALL_POINTS), errors)
+
+
+@cocotb.test()
+async def test_master_reset_inside_clock(dut):
+    """master_rst_n falling at four points inside a clock (before and after its falling
+    edge, never at an edge), with a one-bit difference in that clock, on the master or
+    the shadow side. Watched continuously: COMPARING (the comparator's net, and STATUS as
+    read, the read held over the clocks of the fall), lockstep_error and SYNDROME change
+    only at rising edges of clk. The clock of the fall is still compared: STATUS reads
+    COMPARING = 1 in it and 0 from the next clock, and the difference is latched with its
+    group's syndrome."""
+    await side_reset_inside_clock(dut, "master_rst_n", 9, selftest=False)
+
+
+@cocotb.test()
+async def test_shadow_reset_inside_clock(dut):
+    """The same as test_master_reset_inside_clock with shadow_rst_n."""
+    await side_reset_inside_clock(dut, "shadow_rst_n", 10, selftest=False)
+
+
+@cocotb.test()
+async def test_master_reset_inside_selftest(dut):
+    """master_rst_n falling at four points inside a clock of a self-test (an injection
+    clock, a clean clock, the last clock), with a one-bit difference in a group not
+    injected into in that clock: watched as in test_master_reset_inside_clock. The
+    clock of the fall is still judged and its difference latched: the self-test is
+    abandoned at the edge that ends the next clock (ST_BUSY = 1 in it, then ST_ABORT),
+    or ends with ST_DONE when the fall came in its last clock; no selftest_error."""
+    await side_reset_inside_clock(dut, "master_rst_n", 11, selftest=True)
+
+
+@cocotb.test()
+async def test_shadow_reset_inside_selftest(dut):
+    """The same as test_master_reset_inside_selftest with shadow_rst_n."""
+    await side_reset_inside_clock(dut, "shadow_rst_n", 12, selftest=True)
+
+
+@cocotb.test()
+async def test_comparator_reset_inside_clock(dut):
+    """rst_n falling at four points inside a clock: COMPARING, watched as in
+    test_master_reset_inside_clock, is still 1 in that clock and 0 from the next."""
+    env = await started(dut, seed=13)
+    monitor = edge_monitor(env)
+    read = dict(read=1, addr=lm.REG_STATUS)
+    for at_ps in FALL_POINTS:
+        await env.idle(2, **read)
+        await env.clock(falls={"rst_n": at_ps}, **read)
+        assert int(dut.reg_rdata.value) & lm.STATUS_COMPARING, (
+            f"rst_n falling {at_ps} ps into a clock: that clock not compared")
+        await env.clock(**read)
+        assert not int(dut.reg_rdata.value) & lm.STATUS_COMPARING
+        env.pins["rst_n"] = 1
+        await env.until_comparing()
+    check_watched(dut, monitor, len(FALL_POINTS), 0)
