@@ -1,8 +1,8 @@
 // cdc_handshake_checker: four-phase order and reset rules of one cdc_handshake:
-// loads only while idle, data changed only at a load, dst_valid and dst_data
-// changed only at a dst_clk edge, each load delivered at most once and whole,
-// nothing from before a reset taken after it. The first edge of each clock,
-// which may come before reset reaches the flops, is never checked.
+// the word loaded at every idle source edge with src_valid, in reset too, and at
+// no other; requests only out of reset; dst_valid and dst_data changed only at a
+// dst_clk edge; each request delivered at most once, whole; nothing loaded in or
+// before a reset taken after it. The first edge of each clock is never checked.
 module cdc_handshake_checker #(
     parameter int unsigned WIDTH = 1
 ) (
@@ -36,15 +36,23 @@ module cdc_handshake_checker #(
   logic take;
   assign take = req_sync && !ack_q;
 
-  logic [2:0] loads;  // counted in the source domain
+  // A load: src_valid at a source edge with src_busy = 0, whatever src_rst; the
+  // word register takes src_data there. Out of reset it is also a request and
+  // raises req_q; in reset it raises none and is dropped.
+  logic load;
+  logic request;
+  assign load    = src_valid && !src_busy;
+  assign request = load && !src_rst;
+
+  logic [2:0] requests;  // counted in the source domain; a load in reset is never delivered
   logic [2:0] deliveries;  // counted in the destination domain
   logic [2:0] in_flight;
 
   always_ff @(posedge src_clk) begin
     if (src_rst) begin
-      loads <= '0;
-    end else if (src_valid && !src_busy) begin
-      loads <= loads + 1'b1;
+      requests <= '0;
+    end else if (request) begin
+      requests <= requests + 1'b1;
     end
   end
 
@@ -56,25 +64,28 @@ module cdc_handshake_checker #(
     end
   end
 
-  assign in_flight = loads - deliveries;
+  assign in_flight = requests - deliveries;
 
   // Reset epochs: counted at the assertion of either reset, which comes
-  // before any clock edge; a load records the epoch it was made in and its
-  // word. A take for delivery must be of a load of the current epoch, and the
-  // delivery that follows it must carry the word recorded at that take.
+  // before any clock edge; every load, in reset too, records the epoch it was
+  // made in, whether it was a request, and its word. A take for delivery must
+  // be of the latest load, a request of the current epoch, and the delivery
+  // that follows it must carry the word recorded at that take.
   int unsigned resets_seen;
   initial resets_seen = 0;
   always @(posedge src_rst or posedge dst_rst) resets_seen <= resets_seen + 1;
 
   bit                      load_seen;
   int unsigned             load_epoch;
+  bit                      load_requested;
   logic        [WIDTH-1:0] load_word;
   initial load_seen = 1'b0;
   always @(posedge src_clk) begin
-    if (!src_rst && src_valid && !src_busy) begin
-      load_seen  <= 1'b1;
-      load_epoch <= resets_seen;
-      load_word  <= src_data;
+    if (load) begin
+      load_seen      <= 1'b1;
+      load_epoch     <= resets_seen;
+      load_requested <= !src_rst;
+      load_word      <= src_data;
     end
   end
 
@@ -86,7 +97,7 @@ module cdc_handshake_checker #(
   end
 
   // Both counters have been cleared by the time both sides are out of reset,
-  // whatever the order of the releases; a load while the destination is
+  // whatever the order of the releases; a request while the destination is
   // still in reset is delivered after it and counts.
   a_delivered_once :
   assert property (@(posedge dst_clk) disable iff (src_rst || dst_rst || !dst_started)
@@ -103,6 +114,13 @@ module cdc_handshake_checker #(
   assert property (@(posedge dst_clk) disable iff (!dst_started)
     (take && !dst_rst) |-> (load_seen && (load_epoch == resets_seen)))
   else $error("cdc_handshake: a request from before a reset taken after it");
+
+  // A load in reset raises no request: a take out of reset after it, with no
+  // request since, would deliver a word loaded in reset.
+  a_no_take_of_reset_load :
+  assert property (@(posedge dst_clk) disable iff (!dst_started)
+    (take && !dst_rst) |-> (!load_seen || load_requested))
+  else $error("cdc_handshake: a word loaded in reset taken for delivery");
 
   a_valid_after_take :
   assert property (@(posedge dst_clk) disable iff (!dst_started) ##1 dst_valid == $past(
@@ -177,21 +195,22 @@ module cdc_handshake_checker #(
   assert property (@(posedge src_clk) disable iff (!src_started) src_busy |=> $stable(data_q))
   else $error("cdc_handshake: data changed while busy");
 
+  // The word register has no reset and no reset is a term of its load: it
+  // takes src_data at every load, in reset too, and changes at no other edge.
+  a_data_loaded_at_every_load :
+  assert property (@(posedge src_clk) disable iff (!src_started) load |=> (data_q == $past(
+      src_data
+  )))
+  else $error("cdc_handshake: data not loaded at a load");
+
   a_data_only_at_load :
-  assert property (@(posedge src_clk) disable iff (!src_started) $changed(
-      data_q
-  ) |-> $past(
-      !src_rst && src_valid && !src_busy
-  ))
+  assert property (@(posedge src_clk) disable iff (!src_started) $changed(data_q) |-> $past(load))
   else $error("cdc_handshake: data changed without a load");
 
-  a_req_rises_on_load :
-  assert property (@(posedge src_clk) disable iff (src_rst || !src_started) $rose(
-      req_q
-  ) |-> $past(
-      src_valid && !src_busy
-  ))
-  else $error("cdc_handshake: request raised without a load");
+  // A request rises only at a load out of reset; a load in reset is dropped.
+  a_req_rises_on_request :
+  assert property (@(posedge src_clk) disable iff (!src_started) $rose(req_q) |-> $past(request))
+  else $error("cdc_handshake: request raised without a load out of reset");
 
   a_req_falls_on_ack :
   assert property (@(posedge src_clk) disable iff (src_rst || !src_started) $fell(
@@ -235,5 +254,7 @@ module cdc_handshake_checker #(
   cover property (@(posedge dst_clk) dst_rst && req_sync);
   c_reset_in_valid_clock :
   cover property (@(posedge dst_clk) dst_rst && dst_valid);
+  c_load_in_reset :
+  cover property (@(posedge src_clk) src_rst && load);
 
 endmodule
