@@ -1,8 +1,8 @@
 # cdc_handshake between two free clocks, each side reset by its own reset_sync
-# from one pin: loads decided at most once, whole, never after a later reset,
-# not overtaken; dst_valid and dst_data change only at dst_clk edges. reset_op:
-# the pin falls and rises at any time; one_reset: once; cover: the reset cases.
-# PDR, multiclock. Run from this directory: sby -f cdc_handshake.sby [task]
+# from one pin: the word loads at every load, in reset too; requests decided at
+# most once, whole, never after a reset, not overtaken; loads in reset never;
+# outputs change only at dst_clk edges. reset_op: the pin moves at any time;
+# one_reset: once; cover: the reset cases. Run here: sby -f cdc_handshake.sby
 [tasks]
 reset_op
 one_reset

@@ -7,14 +7,14 @@ module cdc_handshake_formal_step (
     input  logic       dst_rst,
     input  logic       dst_valid,
     input  logic [3:0] dst_data,
-    input  logic [2:0] loads,
+    input  logic [2:0] requests,
     input  logic [2:0] decisions,
     output logic       step_seen,
     output logic       dst_clk_before,
     output logic       dst_rst_before,
     output logic       dst_valid_before,
     output logic [3:0] dst_data_before,
-    output logic [2:0] loads_before,
+    output logic [2:0] requests_before,
     output logic [2:0] decisions_before
 );
 
@@ -27,7 +27,7 @@ module cdc_handshake_formal_step (
     dst_rst_before   <= dst_rst;
     dst_valid_before <= dst_valid;
     dst_data_before  <= dst_data;
-    loads_before     <= loads;
+    requests_before  <= requests;
     decisions_before <= decisions;
   end
 
