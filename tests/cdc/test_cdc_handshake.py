@@ -3,8 +3,9 @@ crossings, cdc_handshake). reset_in_operation: one pair of clock periods a test 
 8:1, both ways), random loads and reset pulses from 2 ps to several periods of the slower
 clock, one clock sometimes stopped in a reset. reset_in_take_and_valid_clocks: at several
 clock pairs, the reset pin falls at points across the destination clock that ends with the
-take and across the clock of dst_valid. The record of every port change and clock edge is
-checked afterwards by the Scoreboard."""
+take and across the clock of dst_valid. loads_in_reset: at several clock pairs, src_valid in
+source clocks in reset and around the release, with short and long reset pulses. The record
+of every port change and clock edge is checked afterwards by the Scoreboard."""
 
 import math
 import os
@@ -108,6 +109,7 @@ class Env:
         self.pin = None
         self.tasks = []
         self.stops = {"src": 0, "dst": 0}
+        self.withdrawal = None  # the task that drops src_valid after load()
 
     async def _watch(self, name):
         signal = getattr(self.dut, name)
@@ -116,11 +118,13 @@ class Env:
             await ValueChange(signal)
             trace.record(now_ps(), int(signal.value))
 
-    def set_pin(self, value):
+    def set_pin(self, value, withdraw=True):
+        """Moves the reset pin; by default a fall also drops src_valid, as a user that is
+        reset with the crossing withdraws its request."""
         assert now_ps() % 2 == 1, "the reset pin moves on odd picoseconds"
         self.dut.rst_n.value = value
-        if value == 0:
-            self.dut.src_valid.value = 0  # the user's request goes with the reset
+        if value == 0 and withdraw:
+            self.dut.src_valid.value = 0
         self.pin.record(now_ps(), value)
 
     async def to_odd(self):
@@ -143,7 +147,9 @@ class Env:
         self.tasks.append(cocotb.start_soon(self.src.log_edges()))
         self.tasks.append(cocotb.start_soon(self.dst.log_edges()))
         await self.src.start()
-        await Timer(4 * self.rng.randrange(self.dst.period // 4), unit="ps")
+        offset = 4 * self.rng.randrange(self.dst.period // 4)
+        if offset:  # a Timer of 0 is refused
+            await Timer(offset, unit="ps")
         await self.dst.start()
         await Timer(4 * self.slow, unit="ps")
         await self.to_odd()
@@ -227,31 +233,34 @@ class Scoreboard:
     records every change of the harness's ports and every rising clock edge, and the
     scoreboard checks the record against the specification afterwards:
 
-    * a load is a source edge with src_valid = 1, src_busy = 0 and src_rst = 0 just before it;
-      it raises src_busy;
+    * a load is a source edge with src_valid = 1 and src_busy = 0 just before it, whatever
+      src_rst: the word register takes src_data there. A load with src_rst = 0 is a request
+      and raises src_busy; a load with src_rst = 1 raises no request (src_busy stays 0) and is
+      dropped: it is never taken;
     * dst_valid and dst_data change only at a dst_clk rising edge, never when only the reset
       pin moves;
     * a take is a destination edge after which dst_valid is 1; dst_valid is 1 for that one
-      destination clock only, and never after an edge in destination reset; the take is of
-      the latest load, no reset pin fall lies between that load and its take, the load is
-      taken once, and dst_data is the load's word from the take to the next destination edge,
-      the delivery, at which the user acts (in reset or not: a dst_valid set before the reset
-      asserted is taken whole there);
-    * dst_data takes only the word of the latest load, and out of destination reset only at a
-      take (at an edge in reset the word register may load without a take for delivery);
-    * the take is at the 3rd destination edge after the load (the 4th accepted, as with
-      metastability), counting the edges at which the destination is out of reset; a load
+      destination clock only, and never after an edge in destination reset; the latest load
+      before the take is a request, no reset pin fall lies between that request and its take,
+      the request is taken once, and dst_data is its word from the take to the next
+      destination edge, the delivery, at which the user acts (in reset or not: a dst_valid set
+      before the reset asserted is taken whole there);
+    * dst_data takes only the word of the latest load (a load in reset included: the
+      destination word loads at every take, in reset too), and out of destination reset only
+      at a take (at an edge in reset the word register may load without a take for delivery);
+    * the take is at the 3rd destination edge after the request (the 4th accepted, as with
+      metastability), counting the edges at which the destination is out of reset; a request
       with no reset pin fall before its 4th such edge is taken, and its src_busy lasts at most
-      6 destination + 5 source periods when both sides were out of reset at the load;
+      6 destination + 5 source periods when both sides were out of reset at the request;
     * src_busy is 0 when the source leaves reset.
 
     The first destination edge may come before the reset reaches the flops: what it does is
     not checked. Time grid: src_clk edges on multiples of 4 ps, dst_clk edges on multiples of
     4 plus 2, the reset pin on odd picoseconds, so that no two of them coincide and the
     simulation (which has no metastability) gives the latencies without metastability. Inputs
-    change at src_clk falling edges, and src_valid also drops with the reset pin, as a user
-    that is reset with the crossing withdraws its request (the specification does not say
-    whether src_valid in a source clock in reset is a load, so the bench never presents one).
+    change at src_clk falling edges. In reset_in_operation and reset_in_take_and_valid_clocks
+    src_valid drops with the reset pin, as a user that is reset with the crossing withdraws
+    its request; loads_in_reset raises it in source clocks in reset.
     """
 
     def __init__(self, env):
@@ -263,8 +272,10 @@ class Scoreboard:
         self.falls = [time for time, value in self.pin.changes() if value == 0]
         self.violations = {}
         self.figures = {}
-        self.taken = {}  # load time -> its take edge
-        self.delivered = {}  # load time -> (delivery edge, word at it)
+        self.taken = {}  # request time -> its take edge
+        self.delivered = {}  # request time -> (delivery edge, word at it)
+        self.loads = []  # (edge, word, whether a request), of every load
+        self.takes = []  # edges after which dst_valid rose
 
     def fail(self, rule, message):
         self.violations.setdefault(rule, []).append(message)
@@ -288,17 +299,23 @@ class Scoreboard:
             return self.violations, self.figures
         first_dst = self.dst_edges[0]
         dst_edge_set = set(self.dst_edges)
-        # Loads.
-        loads = []
+        # Loads, in reset too; those out of reset are requests.
+        loads = self.loads
         for edge in self.src_edges:
-            if (t["src_valid"].before(edge) and not t["src_busy"].before(edge)
-                    and not t["src_rst"].before(edge)):
-                loads.append((edge, t["src_data"].before(edge)))
-        load_times = [time for time, _ in loads]
-        self.count("loads", len(loads))
-        for edge, word in loads:
-            if t["src_busy"].at(edge) != 1:
-                self.fail("load raises src_busy", f"load at {edge} ps: src_busy stays 0")
+            if t["src_valid"].before(edge) and not t["src_busy"].before(edge):
+                loads.append((edge, t["src_data"].before(edge), not t["src_rst"].before(edge)))
+        load_times = [time for time, _, _ in loads]
+        requests = [(edge, word) for edge, word, requested in loads if requested]
+        self.count("requests", len(requests))
+        self.count("loads in reset", len(loads) - len(requests))
+        for edge, word, requested in loads:
+            if requested and t["src_busy"].at(edge) != 1:
+                self.fail("a request raises src_busy", f"request at {edge} ps: src_busy stays 0")
+            if not requested and t["src_busy"].at(edge) != 0:
+                self.fail("a load in reset raises no request",
+                          f"load of {word:#x} at {edge} ps in reset: src_busy 1 after it")
+            if not requested and not t["dst_rst"].before(edge):
+                self.count("loads in reset with the destination out of reset")
 
         def latest_load(time):
             index = bisect_left(load_times, time) - 1
@@ -320,8 +337,13 @@ class Scoreboard:
                 continue
             latest = latest_load(time)
             if latest is None or latest[1] != value:
+                latest = "none" if latest is None else \
+                    f"{latest[1]:#x} at {latest[0]} ps, {'a request' if latest[2] else 'in reset'}"
                 self.fail("dst_data takes only the latest load's word",
-                          f"dst_data became {value:#x} at {time} ps, latest load {latest}")
+                          f"dst_data became {value:#x} at {time} ps, latest load {latest}, "
+                          f"dst_rst {t['dst_rst'].before(time)} before the edge")
+            elif not latest[2]:
+                self.count("dst_data takes a word loaded in reset")
             if not t["dst_rst"].before(time) and not t["dst_valid"].at(time):
                 self.fail("dst_data changes out of reset only at a take",
                           f"dst_data became {value:#x} at {time} ps, dst_valid 0 after it")
@@ -341,6 +363,7 @@ class Scoreboard:
                           f"dst_valid 1 before and after the edge at {edge} ps")
                 continue
             self.count("takes")
+            self.takes.append(edge)
             if t["dst_rst"].before(edge):
                 self.fail("no take at an edge in destination reset",
                           f"dst_valid rose at {edge} ps, dst_rst 1 before it")
@@ -348,8 +371,11 @@ class Scoreboard:
             if latest is None:
                 self.fail("take of a load", f"dst_valid rose at {edge} ps with no load before it")
                 continue
-            load, word = latest
+            load, word, requested = latest
             what = f"take at {edge} ps, latest load {word:#x} at {load} ps"
+            if not requested:
+                self.fail("a load in reset is never taken", f"{what}, in reset")
+                continue
             if self.fall_between(load, edge):
                 self.fail("no take after a reset of a load before it", what)
             if load in self.taken:
@@ -377,22 +403,22 @@ class Scoreboard:
             if edges not in TAKE_EDGES and not self.fall_between(load, edge):
                 self.fail("take latency", f"{what}: at destination edge {edges}")
         self.figures["take edges"] = dict(sorted(latencies.items()))
-        # A load with no reset before its latest take edge is taken, and src_busy ends within
-        # its bound.
+        # A request with no reset before its latest take edge is taken, and src_busy ends
+        # within its bound.
         busy_bound = 6 * dst_period + 5 * src_period
-        for load, word in loads:
+        for load, word in requests:
             first = bisect_right(active, load)
             if first + TAKE_EDGES[-1] - 1 >= len(active):
-                self.fail("take of a load",
-                          f"load at {load} ps: the record ends before its deadline")
+                self.fail("take of a request",
+                          f"request at {load} ps: the record ends before its deadline")
                 continue
             deadline = active[first + TAKE_EDGES[-1] - 1]
             if self.fall_between(load, deadline):
                 continue
-            self.count("loads due")
+            self.count("requests due")
             if load not in self.taken:
-                self.fail("a load with no reset is taken",
-                          f"load of {word:#x} at {load} ps, not taken by {deadline} ps")
+                self.fail("a request with no reset is taken",
+                          f"request of {word:#x} at {load} ps, not taken by {deadline} ps")
             if t["dst_rst"].before(load) or self.fall_between(load, load + busy_bound):
                 continue
             self.count("busy checked")
@@ -401,7 +427,7 @@ class Scoreboard:
             ended = next((times[i] for i in range(after, len(times))
                           if t["src_busy"].values[i] == 0), None)
             if ended is None or ended - load > busy_bound:
-                self.fail("src_busy bound", f"load at {load} ps: src_busy until {ended} ps, "
+                self.fail("src_busy bound", f"request at {load} ps: src_busy until {ended} ps, "
                                             f"bound {busy_bound} ps")
         # What the test exercised.
         for fall in self.falls:
@@ -414,9 +440,9 @@ class Scoreboard:
                 if bisect_right(self.pin.times, fall) < len(self.pin.times) else None
             if rise is not None and rise - fall < self.env.fast:
                 self.count("resets shorter than either clock")
-        for load, _ in loads:
+        for load, _ in requests:
             if t["dst_rst"].before(load):
-                self.count("loads while the destination is in reset")
+                self.count("requests while the destination is in reset")
         for name, stops in self.env.stops.items():
             self.figures[f"{name}_clk stops"] = stops
         return self.violations, self.figures
@@ -448,7 +474,7 @@ async def run_pair(dut, src_period, dst_period, seed):
     assert figures.get("resets", 0) == RESETS, figures
     assert figures.get("resets mid-transfer", 0) >= 10, figures
     assert figures.get("resets shorter than either clock", 0) >= 5, figures
-    assert figures.get("loads due", 0) >= 50, figures
+    assert figures.get("requests due", 0) >= 50, figures
     assert figures.get("busy checked", 0) >= 20, figures
     assert figures["src_clk stops"] >= 5 and figures["dst_clk stops"] >= 5, figures
 
@@ -505,7 +531,7 @@ async def settle(env):
 
 async def load(env, word):
     """One load at the next src_clk rising edge, src_valid raised at a falling edge and
-    dropped at the next one; returns the load's edge time."""
+    dropped at the next one (the task env.withdrawal); returns the load's edge time."""
     dut = env.dut
     dut.src_data.value = word
     dut.src_valid.value = 1
@@ -517,7 +543,7 @@ async def load(env, word):
         dut.src_valid.value = 0
         dut.src_data.value = env.rng.getrandbits(WIDTH)  # no longer the loaded word
 
-    cocotb.start_soon(withdraw())
+    env.withdrawal = cocotb.start_soon(withdraw())
     return edge
 
 
@@ -613,3 +639,168 @@ for _src, _dst in CUT_PAIRS:
     _name = f"reset_in_take_and_valid_clocks_src{_src}_dst{_dst}"
     globals()[_name] = cocotb.test(_cut_test(_name, _src, _dst), name=_name, timeout_time=1000,
                                    timeout_unit="us")
+
+
+# -- src_valid in source clocks in reset and around the release ------------------------------
+# Where the pin falls, and in which share of that destination clock: with the crossing idle,
+# after src_valid was raised for the next source edge (which so comes in reset); in the
+# destination clock that ends with the take of a request (that take edge is in reset: the
+# destination word loads there, with a word loaded in reset if the source had one); in the
+# clock of dst_valid (the request is delivered at the edge that ends it).
+LOAD_FALLS = (("idle", None), ("take clock", 0.25), ("take clock", 0.75), ("dst_valid clock", 0.5))
+RELEASE_CHANCE = 0.5  # out of reset, the user raises src_valid in an idle source clock with it
+
+
+def load_widths(env):
+    """Reset pulses of 2 ps, of half the faster period (shorter than either clock) and of three
+    periods of the slower clock."""
+    return (2, 2 * (env.fast // 4), 2 * (3 * env.slow // 2))
+
+
+async def reset_user(env):
+    """From the pin fall to the first request out of reset: at each src_clk falling edge the
+    user raises src_valid with a fresh word whenever src_busy = 0, in every such clock in reset
+    and with RELEASE_CHANCE out of reset, and drops it otherwise; it stops, with src_valid = 0,
+    at the falling edge after its request (src_busy = 1 out of reset: the pin fell before the
+    user started, and the source leaves reset idle, so only its own request sets it)."""
+    dut, rng = env.dut, env.rng
+    if env.withdrawal is not None and not env.withdrawal.done():
+        await env.withdrawal  # a slow source: the request's src_valid drops first
+    while True:
+        await FallingEdge(dut.src_clk)
+        in_reset = int(dut.src_rst.value)
+        busy = int(dut.src_busy.value)
+        if busy and not in_reset:
+            dut.src_valid.value = 0
+            return
+        raise_valid = not busy and (in_reset or rng.random() < RELEASE_CHANCE)
+        dut.src_data.value = rng.getrandbits(WIDTH)
+        dut.src_valid.value = int(raise_valid)
+
+
+async def reset_load_trial(env, kind, share, width):
+    """One reset pulse of `width` ps with the user of reset_user, the pin falling where `kind`
+    and `share` say; then the crossing settles. Returns what the check needs."""
+    dut, rng = env.dut, env.rng
+    await settle(env)
+    trial = dict(kind=kind, share=share, width=width, load=None, opened=None)
+    if kind == "idle":
+        # src_valid for the next source edge, then the pin falls before that edge.
+        dut.src_data.value = rng.getrandbits(WIDTH)
+        dut.src_valid.value = 1
+        await Timer(1 + 2 * rng.randrange(env.src.period // 4 - 1), unit="ps")
+        trial["fall"] = now_ps()
+        env.set_pin(0, withdraw=False)
+    else:
+        trial["word"] = rng.getrandbits(WIDTH)
+        trial["load"] = await load(env, trial["word"])
+        for _ in range(CUT_CLOCKS[kind]):
+            await RisingEdge(dut.dst_clk)
+        trial["opened"] = now_ps()
+        await Timer(1 + 2 * round(share * (env.dst.period - 2) / 2), unit="ps")
+        trial["fall"] = now_ps()
+        env.set_pin(0)
+    user = cocotb.start_soon(reset_user(env))
+    await Timer(width, unit="ps")
+    env.set_pin(1)
+    trial["rise"] = now_ps()
+    await user
+    await Timer(6 * env.dst.period + 2 * env.src.period, unit="ps")
+    await settle(env)
+    trial["end"] = now_ps()
+    return trial
+
+
+def check_reset_load(board, trial):
+    """Nothing loaded in reset is taken, and the first request after the fall (the user's, at
+    or after the source's release) is the next take, delivered whole at the edge after it.
+    A request from before the fall: not taken if the pin fell in the clock of its take,
+    delivered whole at the edge that ends the clock of dst_valid if it fell there."""
+    t = board.t
+    fall, end = trial["fall"], trial["end"]
+    what = (f"{trial['kind']}, pin low at {fall} ps for {trial['width']} ps"
+            + (f", request of {trial['word']:#x} at {trial['load']} ps" if trial["load"] else ""))
+    in_reset = [(edge, word) for edge, word, requested in board.loads
+                if fall < edge <= end and not requested]
+    after = [(edge, word) for edge, word, requested in board.loads
+             if fall < edge <= end and requested]
+    if not in_reset:
+        board.fail("test set-up: src_valid loads in a source clock in reset", what)
+    if not after:
+        board.fail("test set-up: a request after the reset", what)
+        return
+    request, word = after[0]
+    if request <= trial["rise"]:
+        board.fail("test set-up: the request follows the pin rise", f"{what}: at {request} ps")
+    what += f"; {len(in_reset)} loads in reset, then request of {word:#x} at {request} ps"
+    takes = [edge for edge in board.takes if fall < edge <= end]
+    if trial["kind"] == "dst_valid clock":
+        closing = board.next_dst_edge(trial["opened"])
+        if board.taken.get(trial["load"]) != trial["opened"] or \
+                board.delivered.get(trial["load"]) != (closing, trial["word"]):
+            board.fail("a fall in the clock of dst_valid: delivered whole at the edge after it",
+                       f"{what}: take {board.taken.get(trial['load'])}, "
+                       f"delivery {board.delivered.get(trial['load'])}")
+    elif trial["kind"] == "take clock" and trial["load"] in board.taken:
+        board.fail("a fall in the clock of the take: not delivered",
+                   f"{what}: taken at {board.taken[trial['load']]} ps")
+    if not takes or board.taken.get(request) != takes[0]:
+        board.fail("nothing loaded in reset is taken: the next take is the request's",
+                   f"{what}: takes after the fall {takes[:3]}, the request's "
+                   f"{board.taken.get(request)}")
+    elif board.delivered.get(request, (None, None))[1] != word:
+        board.fail("the request after a reset is delivered whole",
+                   f"{what}: delivery {board.delivered.get(request)}")
+    if len(takes) > 1:
+        board.fail("the request after a reset is taken once, and nothing after it",
+                   f"{what}: takes {takes[:3]}")
+    loaded_words = {word for _, word in in_reset}
+    for edge in takes:
+        delivered = board.next_dst_edge(edge)
+        received = t["dst_data"].before(delivered) if delivered is not None else None
+        if received in loaded_words and received != word:
+            board.fail("no word loaded in reset is delivered",
+                       f"{what}: {received:#x} delivered at {delivered} ps")
+
+
+async def run_reset_loads(dut, src_period, dst_period, seed):
+    env = Env(dut, src_period, dst_period, seed)
+    await env.start()
+    trials = []
+    for kind, share in LOAD_FALLS:
+        for width in load_widths(env):
+            trials.append(await reset_load_trial(env, kind, share, width))
+    await Timer(8 * env.slow, unit="ps")
+    env.end()
+    board = Scoreboard(env)
+    violations, figures = board.run()
+    for trial in trials:
+        check_reset_load(board, trial)
+    figures["reset-load trials"] = len(trials)
+    report(f"loads in reset src {src_period} ps dst {dst_period} ps", violations, figures)
+    assert len(trials) == len(LOAD_FALLS) * 3, figures
+    assert figures.get("loads in reset", 0) >= len(trials), figures
+    # With a source at least three times as fast, a word loaded in reset reaches the
+    # destination word at the take edge in reset of a "take clock" trial.
+    if 3 * src_period <= dst_period:
+        assert figures.get("dst_data takes a word loaded in reset", 0) >= 1, figures
+    # With a destination at least three times as fast, it leaves reset first and the source
+    # still loads in reset after that.
+    if 3 * dst_period <= src_period:
+        assert figures.get("loads in reset with the destination out of reset", 0) >= 1, figures
+
+
+def _reset_loads_test(name, src_period, dst_period):
+    async def test(dut):
+        await run_reset_loads(dut, src_period, dst_period, seed=src_period * 3 + dst_period)
+
+    test.__name__ = test.__qualname__ = name
+    test.__doc__ = (f"src_clk {src_period} ps, dst_clk {dst_period} ps: src_valid in source clocks "
+                    "in reset and around the release; nothing loaded in reset is delivered.")
+    return test
+
+
+for _src, _dst in CUT_PAIRS:
+    _name = f"loads_in_reset_src{_src}_dst{_dst}"
+    globals()[_name] = cocotb.test(_reset_loads_test(_name, _src, _dst), name=_name,
+                                   timeout_time=1000, timeout_unit="us")
