@@ -218,21 +218,26 @@ immediate assertion on every change of either, against the time of the last
 ``dst_clk`` rising edge) and that ``dst_valid`` = 1 exactly in the clock after
 an edge with take and ``dst_rst`` = 0. SymbiYosys proves, with two free
 clocks and a reset pin that falls and rises at any time, each side through
-its own ``reset_sync`` (``formal/lib``), that every load is delivered at most
-once, whole, never taken after a later reset, and not overtaken by a later
-load, that ``dst_valid`` and ``dst_data`` change only at ``dst_clk`` edges,
-and that the source cannot load while the destination may still sample the
-word. The clocks may stop, so the proof is of safety only: that a delivery
+its own ``reset_sync`` (``formal/lib``), that the word loads at every load,
+in reset too, and at no other edge; that every load out of reset is
+delivered at most once, whole, never taken after a later reset, and not
+overtaken by a later load, and a load in reset never; that ``dst_valid`` and
+``dst_data`` change only at ``dst_clk`` edges; and that the source cannot
+load while the destination out of reset may still sample the word. The clocks may stop, so the proof is of safety only: that a delivery
 comes is shown by the benches.
 
 Known issues
 ============
 
 * The ``cdc_handshake`` bench never puts an edge of the reset pin at the
-  instant of a clock edge, never raises ``src_valid`` in a source clock in
-  reset, and has no metastability, so a take at the 4th destination edge (a
-  delivery at the 5th) is never exercised; the proof (``formal/lib``) has arbitrary edge orders
-  but proves safety only.
+  instant of a clock edge and has no metastability, so a take at the 4th
+  destination edge (a delivery at the 5th) is never exercised. No zero-delay
+  simulation, nor the proof (``formal/lib``, whose flops take the value of
+  the step before their edge), can show a flop caught by a reset asserted in
+  its setup and hold window: that no reset is a term of the word registers'
+  loads is checked as the rule it implies (``data_q`` takes ``src_data`` at
+  every load, in reset too), not as its timing effect. The proof has
+  arbitrary edge orders but proves safety only.
 * Every flop has a synchronous reset, and each ``reset_sync`` asserts its
   reset asynchronously, without a clock. A reset that asserts inside the
   setup and hold window of a clock edge can so reach the flops of one

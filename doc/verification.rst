@@ -264,13 +264,24 @@ bench                           level and parameters          checks
                                                               acted on whole at the 4th or dropped, against the
                                                               model
 ``cdc_handshake``               ``tb_cdc_handshake``: two     16 clock pairs (ratios 1.09 to 7.93, both ways),
-                                ``reset_sync`` from one pin,  each with 200 reset pulses (40 % shorter than
-                                ``cdc_handshake`` of 8 bits   either clock, mid-transfer, one clock stopped in
-                                                              30 %), bursts and sparse loads: every word
-                                                              delivered whole, once, at the 3rd destination
-                                                              edge (the 4th accepted); none from before a
-                                                              reset; no ``dst_valid``
-                                                              in reset
+                                ``reset_sync`` from one pin,  each with 200 reset pulses (40 % shorter than either
+                                ``cdc_handshake`` of 8 bits   clock, mid-transfer, one clock stopped in 30 %),
+                                                              bursts and sparse loads: every request delivered
+                                                              whole, once, at the 3rd destination edge (the 4th
+                                                              accepted); none from before a reset; no
+                                                              ``dst_valid`` in reset. 8 pairs (1.09 to 7.93, both
+                                                              ways): the pin falling at 5 points across the clock
+                                                              of a take (not delivered) and of ``dst_valid``
+                                                              (delivered whole at the next edge), for 2 ps and 3
+                                                              slower periods; and ``src_valid`` in every idle
+                                                              source clock in reset and in half of those after the
+                                                              release (pulses of 2 ps, half a faster period and 3
+                                                              slower periods; the crossing idle, in the clock of a
+                                                              take, of ``dst_valid``): no load in reset taken or
+                                                              delivered, the next request delivered whole once, a
+                                                              word loaded in reset reaching ``dst_data`` only at a
+                                                              take edge in reset. ``dst_valid`` and ``dst_data``
+                                                              change only at ``dst_clk`` rising edges throughout
 ``wdt_sweep``                   ``overseer_wdt``              clock ratios ``clk`` : ``wdt_clk`` from 1:7 to 7:1
                                                               with a random phase; random configurations with
                                                               random service times, key errors and core halts
@@ -883,17 +894,26 @@ the bound-checker assertions that restate them as concurrent SVA.
        from its own ``reset_sync`` of one pin; in ``reset_op`` the pin falls
        and rises at any time, any number of times, at any width
      - PDR, multiclock
-     - no ``dst_valid`` in the destination's reset and no request or
-       acknowledge seen from a side in reset, from the moment the pin falls;
-       since the last reset, loads equal deliveries or lead by one, a
-       delivery only while a load of that epoch is pending, with the word of
-       the latest load; a pending load keeps ``src_busy``; outside resets no
-       load while the destination may sample; the word changes only at a
-       load and never under a request the destination sees. Safety only: the
-       clocks may stop, so delivery is not proved to come (``one_reset``:
-       the same with one reset at the start; ``cover``: deliveries after a
-       reset in operation and after a dropped load, either side released
-       first)
+     - no request or acknowledge seen from a side in reset, from the
+       moment the pin falls; the word takes ``src_data`` at every load
+       (``src_valid`` with ``src_busy`` = 0, in reset too) and changes at
+       no other source edge, never under a request the destination out of
+       reset sees; ``req_q`` rises only at a load out of reset (a
+       request); since the last pin fall, requests equal the deliveries
+       decided (at the edge that sets ``dst_valid``) or lead by one; a
+       decision only while a request of that epoch is pending, at an edge
+       out of destination reset, with the latest load a request (a load
+       in reset is never decided); while ``dst_valid`` = 1, ``dst_data``
+       is the word of that load; a pending request keeps ``src_busy``;
+       outside resets no load while the destination may sample;
+       ``dst_valid`` and ``dst_data`` change only at ``dst_clk`` rising
+       edges. Safety only: the clocks may stop, so delivery is not proved
+       to come (``one_reset``: the same with one reset at the start;
+       ``cover``: deliveries after a reset in operation, after a dropped
+       request and after a load in reset, either side released first, a
+       reset while a decided word is held and one at the deciding edge, a
+       new request under a held word, a take in destination reset loading
+       a word loaded in reset)
    * - ``mmio_bridge/bridge_seq.sby``: ``bridge_seq``
      - PDR
      - every command ends with its status write within
