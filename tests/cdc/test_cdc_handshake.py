@@ -39,6 +39,32 @@ def period_for(ratio):
     return 8 * round(FAST_PERIOD * ratio / 8)
 
 
+def clock_pairs(ratios):
+    """(src, dst) periods in ps: each ratio with the destination slower, then each with the
+    source slower."""
+    return [(FAST_PERIOD, period_for(ratio)) for ratio in ratios] + \
+           [(period_for(ratio), FAST_PERIOD) for ratio in ratios]
+
+
+def add_pair_tests(prefix, runner, seed_factor, summary, pairs):
+    """Registers one test a clock pair, in the order of `pairs`, named by `prefix` and its
+    periods in ps; each runs `runner` on a seed of its own, src period x `seed_factor` + dst
+    period."""
+
+    def pair_test(name, src_period, dst_period):
+        async def test(dut):
+            await runner(dut, src_period, dst_period, seed=src_period * seed_factor + dst_period)
+
+        test.__name__ = test.__qualname__ = name
+        test.__doc__ = f"src_clk {src_period} ps, dst_clk {dst_period} ps: {summary}"
+        return test
+
+    for src_period, dst_period in pairs:
+        name = f"{prefix}_src{src_period}_dst{dst_period}"
+        globals()[name] = cocotb.test(pair_test(name, src_period, dst_period), name=name,
+                                      timeout_time=1000, timeout_unit="us")
+
+
 class Trace:
     """The value of a signal over time: (time, value) at each change, the last value of a
     time step."""
@@ -479,23 +505,8 @@ async def run_pair(dut, src_period, dst_period, seed):
     assert figures["src_clk stops"] >= 5 and figures["dst_clk stops"] >= 5, figures
 
 
-def _pair_test(name, src_period, dst_period):
-    async def test(dut):
-        await run_pair(dut, src_period, dst_period, seed=src_period * 7 + dst_period)
-
-    test.__name__ = test.__qualname__ = name
-    test.__doc__ = (f"src_clk {src_period} ps, dst_clk {dst_period} ps: random loads and resets, "
-                    "checked against the specification.")
-    return test
-
-
-# One test a clock pair, named by its periods in ps.
-PAIRS = [(FAST_PERIOD, period_for(ratio)) for ratio in RATIOS] + \
-        [(period_for(ratio), FAST_PERIOD) for ratio in RATIOS]
-for _src, _dst in PAIRS:
-    _name = f"reset_in_operation_src{_src}_dst{_dst}"
-    globals()[_name] = cocotb.test(_pair_test(_name, _src, _dst), name=_name, timeout_time=1000,
-                                   timeout_unit="us")
+add_pair_tests("reset_in_operation", run_pair, 7,
+               "random loads and resets, checked against the specification.", clock_pairs(RATIOS))
 
 
 # -- the reset pin falling inside the clock of the take and the clock of dst_valid -----------
@@ -623,22 +634,10 @@ async def run_cuts(dut, src_period, dst_period, seed):
     assert figures.get("deliveries at an edge in reset", 0) >= len(CUT_SHARES) * 2, figures
 
 
-def _cut_test(name, src_period, dst_period):
-    async def test(dut):
-        await run_cuts(dut, src_period, dst_period, seed=src_period * 5 + dst_period)
-
-    test.__name__ = test.__qualname__ = name
-    test.__doc__ = (f"src_clk {src_period} ps, dst_clk {dst_period} ps: the reset pin falls across "
-                    "the clock of the take and the clock of dst_valid.")
-    return test
-
-
-CUT_PAIRS = [(FAST_PERIOD, period_for(ratio)) for ratio in CUT_RATIOS] + \
-            [(period_for(ratio), FAST_PERIOD) for ratio in CUT_RATIOS]
-for _src, _dst in CUT_PAIRS:
-    _name = f"reset_in_take_and_valid_clocks_src{_src}_dst{_dst}"
-    globals()[_name] = cocotb.test(_cut_test(_name, _src, _dst), name=_name, timeout_time=1000,
-                                   timeout_unit="us")
+CUT_PAIRS = clock_pairs(CUT_RATIOS)
+add_pair_tests("reset_in_take_and_valid_clocks", run_cuts, 5,
+               "the reset pin falls across the clock of the take and the clock of dst_valid.",
+               CUT_PAIRS)
 
 
 # -- src_valid in source clocks in reset and around the release ------------------------------
@@ -790,17 +789,6 @@ async def run_reset_loads(dut, src_period, dst_period, seed):
         assert figures.get("loads in reset with the destination out of reset", 0) >= 1, figures
 
 
-def _reset_loads_test(name, src_period, dst_period):
-    async def test(dut):
-        await run_reset_loads(dut, src_period, dst_period, seed=src_period * 3 + dst_period)
-
-    test.__name__ = test.__qualname__ = name
-    test.__doc__ = (f"src_clk {src_period} ps, dst_clk {dst_period} ps: src_valid in source clocks "
-                    "in reset and around the release; nothing loaded in reset is delivered.")
-    return test
-
-
-for _src, _dst in CUT_PAIRS:
-    _name = f"loads_in_reset_src{_src}_dst{_dst}"
-    globals()[_name] = cocotb.test(_reset_loads_test(_name, _src, _dst), name=_name,
-                                   timeout_time=1000, timeout_unit="us")
+add_pair_tests("loads_in_reset", run_reset_loads, 3,
+               "src_valid in source clocks in reset and around the release; nothing loaded in "
+               "reset is delivered.", CUT_PAIRS)
