@@ -61,8 +61,9 @@ def add_pair_tests(prefix, runner, seed_factor, summary, pairs):
 
     for src_period, dst_period in pairs:
         name = f"{prefix}_src{src_period}_dst{dst_period}"
-        globals()[name] = cocotb.test(pair_test(name, src_period, dst_period), name=name,
-                                      timeout_time=1000, timeout_unit="us")
+        # The decorator form: cocotb.test(function, ...) drops the keyword arguments.
+        globals()[name] = cocotb.test(name=name, timeout_time=1000, timeout_unit="us")(
+            pair_test(name, src_period, dst_period))
 
 
 class Trace:
