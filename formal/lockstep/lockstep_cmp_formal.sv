@@ -1,7 +1,8 @@
 // lockstep_cmp_formal: lockstep_cmp with a free master side and a shadow
 // side that equals the master side of DELAY clocks earlier whenever the
-// master was out of reset then (and is free otherwise); the shadow's reset is
-// the master's, delayed. Register port and resets free after a first clock of
+// master was out of reset then and the shadow is out of reset now (and is
+// free otherwise); the shadow's reset is the master's, delayed, or a reset of
+// the shadow alone. Register port and resets free after a first clock of
 // reset. Neither error output may ever rise, and STATUS.COMPARING follows
 // the specification's enable rule.
 module lockstep_cmp_formal
@@ -20,6 +21,7 @@ module lockstep_cmp_formal
     input logic                         reg_write,
     input logic                         reg_read,
     input logic                         master_rst_n,
+    input logic                         shadow_alone_rst_n,  // a reset of the shadow only
     input logic [      TOTAL_WIDTH-1:0] master_data,
     input logic [      TOTAL_WIDTH-1:0] shadow_data
 );
@@ -37,9 +39,9 @@ module lockstep_cmp_formal
   // A pin is constant within a step, so in_reset of a step is the conditioned
   // reset at the edge that ends that clock: a reset asserting inside a clock is
   // 1 at that edge. Comparator or master in reset at the edges ending each of
-  // the last DELAY clocks (index 0: the last clock), and the shadow at the edge
-  // ending the last clock.
-  logic [DELAY-1:0] reset_seen;
+  // the last DELAY + 1 clocks (index 0: the last clock), and the shadow at the
+  // edge ending the last clock.
+  logic [DELAY:0] reset_seen;
   logic shadow_reset_seen;
   logic comparing_expected;
   logic [TOTAL_WIDTH-1:0] data_history[DELAY];
@@ -49,13 +51,13 @@ module lockstep_cmp_formal
   logic lockstep_error;
   logic selftest_error;
 
-  assign shadow_rst_n = rst_n_history[DELAY-1];
+  assign shadow_rst_n = rst_n_history[DELAY-1] && shadow_alone_rst_n;
   assign reset_pins = {shadow_rst_n, master_rst_n, rst_n};
   assign in_reset = ~(reset_pins & release_second);
   assign master_out_of_reset = !in_reset[1];
   // The enable rule: compared in clock c exactly when the comparator and the
-  // master were out of reset at the edges ending c - DELAY .. c - 1 and the
-  // shadow at the edge ending c - 1; nothing of clock c itself.
+  // master were out of reset at the edges ending c - DELAY - 1 .. c - 1 and
+  // the shadow at the edge ending c - 1; nothing of clock c itself.
   assign comparing_expected = (reset_seen == '0) && !shadow_reset_seen;
 
   always_ff @(posedge clk) begin
@@ -71,16 +73,22 @@ module lockstep_cmp_formal
       data_history[i]  <= data_history[i-1];
       valid_history[i] <= valid_history[i-1];
       rst_n_history[i] <= rst_n_history[i-1];
-      reset_seen[i]    <= reset_seen[i-1];
+    end
+    for (int i = 1; i <= DELAY; i++) begin
+      reset_seen[i] <= reset_seen[i-1];
     end
   end
 
-  // Every reset is asserted in the first clock, as at power-up in a pair.
+  // Every reset is asserted in the first clock, as at power-up in a pair. The
+  // shadow's outputs are free in every clock in which its conditioned reset is
+  // 1: its own reset_sync may take a fall one edge before the comparator's
+  // copy, so its reset values may already be on shadow_data in the clock in
+  // which the comparator's shadow_rst_n falls.
   always_comb begin
     if (first_clock) begin
       assume (!rst_n && !master_rst_n);
     end
-    if (valid_history[DELAY-1]) begin
+    if (valid_history[DELAY-1] && !in_reset[2]) begin
       assume (shadow_data == data_history[DELAY-1]);
     end
   end
