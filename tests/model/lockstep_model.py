@@ -1,7 +1,8 @@
 """Clock-level model of lockstep_cmp, written from the specification's Lockstep comparator
-chapter: the three reset conditioners, the enable rule, the master delay line, the group
-compare with the self-test's injection, the error latch and syndrome, the self-test's
-pass, fail and abandon paths, and the register map.
+chapter: the three reset conditioners, the enable rule, both sides registered on entry
+(the master DELAY + 1 clocks, the shadow one), the group compare with the self-test's
+injection, the error latch and syndrome, the self-test's pass, fail and abandon paths, and
+the register map.
 
 One call of LockstepCmpModel.clock() is one clock: it takes the pin levels and data that
 hold at the edge ending the clock, returns what the outputs show in that clock, then
@@ -124,13 +125,16 @@ class LockstepCmpModel:
         self.cmp_reset = ResetConditioner()
         self.master_reset = ResetConditioner()
         self.shadow_reset = ResetConditioner()
-        # Comparator or master reset active at the edges ending the last DELAY clocks,
-        # newest last, and the shadow's at the edge ending the last clock: the enable rule
-        # looks at edges only, so a reset that asserts inside clock c still leaves clock c
-        # compared.
-        self.blocked = [True] * delay
+        # Comparator or master reset active at the edges ending the last DELAY + 1
+        # clocks, newest last, and the shadow's at the edge ending the last clock: the
+        # enable rule looks at edges only, so a reset that asserts inside clock c still
+        # leaves clock c compared.
+        self.blocked = [True] * (delay + 1)
         self.shadow_blocked = True
-        self.master_line = [None] * delay  # master_data of the last DELAY clocks
+        # The operands' registers on entry: master_data of the last DELAY + 1 clocks
+        # (oldest first) and shadow_data of the last clock.
+        self.master_line = [None] * (delay + 1)
+        self.shadow_q = None
         self.known = False
         # A planted fault on the groups' mismatch signals (a bench forces the net): groups
         # whose mismatch reads 0 whatever the operands, and groups whose mismatch reads 1.
@@ -185,18 +189,19 @@ class LockstepCmpModel:
         comparing = int(not any(self.blocked) and not self.shadow_blocked)
         self.comparing = comparing
         master_q = self.master_line[0]
+        shadow_q = self.shadow_q
         injected_group = None
         if self.known and self.st_busy and not self.st_clean:
             # The injection: master operand 0, shadow operand 1 on the walked bit.
             bit = 1 << self.st_bit
             injected_group = self.group_of_bit(self.st_bit)
             master_q = None if master_q is None else master_q & ~bit
-            shadow_data |= bit
+            shadow_q = None if shadow_q is None else shadow_q | bit
         mismatch = 0
         if comparing:
-            if master_q is None:
-                raise AssertionError("model: compared a delay-line word from before a reset")
-            mismatch = self.group_differences(master_q, shadow_data)
+            if master_q is None or shadow_q is None:
+                raise AssertionError("model: compared an operand from before the first clock")
+            mismatch = self.group_differences(master_q, shadow_q)
         mismatch = (mismatch & ~self.stuck_zero) | self.stuck_one
         real = mismatch if injected_group is None else mismatch & ~(1 << injected_group)
         rdata = 0
@@ -229,6 +234,7 @@ class LockstepCmpModel:
         self.blocked = self.blocked[1:] + [blocked_now]
         self.shadow_blocked = shadow_active
         self.master_line = self.master_line[1:] + [master_data]
+        self.shadow_q = shadow_data
         self.cmp_reset.push(rst_n)
         self.master_reset.push(master_rst_n)
         self.shadow_reset.push(shadow_rst_n)
