@@ -20,6 +20,10 @@ bind lockstep_cmp lockstep_cmp_checker #(
 ) u_lockstep_cmp_checker (
     .clk         (clk),
     .rst         (rst),
+    .master_data (master_data),
+    .shadow_data (shadow_data),
+    .master_q    (master_q),
+    .shadow_q    (shadow_q),
     .master_rst  (master_rst),
     .shadow_rst  (shadow_rst),
     .comparing   (status_link.comparing),
