@@ -5,8 +5,9 @@ compared with the clock-level model of tests/model in every clock.
 Inputs for clock c are driven at its falling edge and hold until the next one, so the
 value at the edge ending clock c is the one driven; outputs are read after the drive, in
 the same clock, where the register port's read data is valid. A reset pin may instead fall
-at a chosen time inside a clock, and EdgeOnlyMonitor fails a test as soon as a watched
-signal changes other than in the time step of a rising edge of clk."""
+at a chosen time inside a clock, a side's word may change just after the rising edge that
+starts the clock (as a flop's output does), and EdgeOnlyMonitor fails a test as soon as a
+watched signal changes other than in the time step of a rising edge of clk."""
 
 import os
 import random
@@ -20,6 +21,8 @@ from model import lockstep_model as lm
 from model.reg_port import PortSample, check_clock
 
 CLOCK_PS = 27126
+# A side's word driven at_rise changes this long after the rising edge, as a flop output.
+CLOCK_TO_OUTPUT_PS = 1
 
 
 def now_ps():
@@ -80,13 +83,15 @@ class CmpEnv:
         return self.word()
 
     async def clock(self, master=None, shadow=None, write=0, read=0, addr=0, wdata=0,
-                    falls=None, **pins):
+                    falls=None, at_rise=(), **pins):
         """One clock. master: the master word (default random); shadow: the shadow word
         (default the master word of DELAY clocks ago, i.e. no difference). falls: reset
         pins that fall inside this clock, each at its time in ps after the rising edge
         that starts it (0 < time < CLOCK_PS), instead of at the falling edge; the model
-        takes them low at the edge that ends the clock. Returns the checked outputs of
-        this clock."""
+        takes them low at the edge that ends the clock. at_rise: the sides ("master",
+        "shadow") whose word of this clock is driven CLOCK_TO_OUTPUT_PS after the rising
+        edge that starts the clock instead of at its falling edge; it holds at the edge
+        that ends the clock either way. Returns the checked outputs of this clock."""
         dut = self.dut
         self.pins.update(pins)
         falls = falls or {}
@@ -99,6 +104,9 @@ class CmpEnv:
             master = self.word()
         if shadow is None:
             shadow = self.lagged_master()
+        words = {"master": master, "shadow": shadow}
+        for side in at_rise:
+            cocotb.start_soon(self._drive_at(f"{side}_data", words[side], CLOCK_TO_OUTPUT_PS))
         await FallingEdge(dut.clk)
         for action in self.pending:
             action()
@@ -106,8 +114,9 @@ class CmpEnv:
         for name, level in self.pins.items():
             if name not in falls:
                 getattr(dut, name).value = level
-        dut.master_data.value = master
-        dut.shadow_data.value = shadow
+        for side, word in words.items():
+            if side not in at_rise:
+                getattr(dut, f"{side}_data").value = word
         self.drive_port(write, read, addr, wdata)
         await ReadOnly()
         expected = self.model.clock(master_data=master, shadow_data=shadow, write=write,
@@ -129,9 +138,14 @@ class CmpEnv:
         return expected
 
     async def _fall_at(self, name, at_ps):
+        await self._drive_at(name, 0, at_ps)
+
+    async def _drive_at(self, name, value, at_ps):
+        """name set to value at_ps after the next rising edge of clk (the one that starts
+        the clock being driven)."""
         await RisingEdge(self.dut.clk)
         await Timer(at_ps, unit="ps")
-        getattr(self.dut, name).value = 0
+        getattr(self.dut, name).value = value
 
     async def idle(self, clocks, **kwargs):
         for _ in range(clocks):

@@ -91,7 +91,10 @@ async def test_enable_timing(dut):
                 break
         assert states[-1] == 1, f"{order} {gaps}: COMPARING never rose"
         seen_off_then_on += states[0] == 0
-        assert await env.read(lm.REG_SYNDROME) == env.model.syndrome
+        # SYNDROME as the model holds it in the clock of the read (the difference of the
+        # first compared clock's shadow word may latch at the edge that ends it).
+        syndrome = env.model.syndrome
+        assert await env.read(lm.REG_SYNDROME) == syndrome
         await env.reset_all()  # clears the error that the differences latched
         await env.release()
         await env.until_comparing()
@@ -126,8 +129,9 @@ async def test_enable_timing(dut):
 @cocotb.test()
 async def test_difference_latency(dut):
     """A one-clock difference on one random bit of each group, on the shadow and on the
-    master side, raises lockstep_error after 1 and DELAY + 1 clocks with that group's
-    syndrome; later differences change nothing; rst_n clears both."""
+    master side, raises lockstep_error after 2 and DELAY + 2 clocks (the specification's
+    latencies c + 2 and c + DELAY + 2) with that group's syndrome; later differences change
+    nothing; rst_n clears both."""
     env = await started(dut, seed=3)
     rng = env.rng
     for side in ("shadow", "master"):
@@ -136,18 +140,19 @@ async def test_difference_latency(dut):
             await env.idle(rng.randrange(1, 5))
             if side == "shadow":
                 await env.clock(shadow=env.lagged_master() ^ flip(env, group, bit))
-                expected = 1
+                expected = 2
             else:
                 word = env.word()
                 await env.clock(master=word)
                 # The shadow shows the true word DELAY clocks later; the master differed.
                 env.master_history[-1] = word ^ flip(env, group, bit)
-                expected = env.delay + 1
+                expected = env.delay + 2
             latency = await error_clock_after(env, env.delay + 4)
             assert latency == expected, f"{side} group {group}: error after {latency} clocks"
             assert await env.read(lm.REG_SYNDROME) == 1 << group
             # Differences in every group afterwards do not change the syndrome.
             await env.clock(shadow=~env.lagged_master() & ((1 << env.total) - 1))
+            await env.idle(1)
             assert await env.read(lm.REG_SYNDROME) == 1 << group
             assert await env.status() & lm.STATUS_ERROR
             env.pins["rst_n"] = 0
@@ -159,12 +164,12 @@ async def test_difference_latency(dut):
     if env.model.groups > 1:
         first, second = rng.sample(range(env.model.groups), 2)
         await env.clock(shadow=env.lagged_master() ^ flip(env, first, 0) ^ flip(env, second, 0))
-        await env.idle(1)
+        await env.idle(2)
         assert await env.read(lm.REG_SYNDROME) == (1 << first) | (1 << second)
 
 
-async def start_selftest(env):
-    outputs = await env.write(lm.REG_CTRL, lm.CTRL_ST_START)
+async def start_selftest(env, **kwargs):
+    outputs = await env.write(lm.REG_CTRL, lm.CTRL_ST_START, **kwargs)
     assert outputs.comparing, "self-test started while not comparing"
     return env.clock_index - 1  # the start clock s
 
@@ -176,7 +181,9 @@ async def test_selftest_pass(dut):
     not comparing are ignored; a real difference in another group during the self-test
     is latched at once; a lasting one in the injected group from an injection clock is
     latched one clock later, in the clean clock; a one-clock difference in the injected
-    group in its injection clock is not (the specification's blind spot)."""
+    group in its injection clock is not (the specification's blind spot). A shadow word
+    is compared in the clock after it, so each difference is driven one clock before the
+    clock that compares it."""
     env = await started(dut, seed=4)
     total = env.total
     start = await start_selftest(env)
@@ -207,17 +214,18 @@ async def test_selftest_pass(dut):
     await env.until_comparing()
     assert await env.status() & lm.STATUS_ST_DONE
 
-    # A one-clock difference on the bit under injection, in its injection clock: missed.
+    # A one-clock difference on the bit under injection, compared in its injection clock:
+    # missed.
     if env.model.groups > 1:
         start = await start_selftest(env)
         offset = env.model.offsets[1]  # bit 0 of group 1, injected in clock s + 1 + 2 offset
-        await env.idle(2 * offset)
+        await env.idle(2 * offset - 1)
         await env.clock(shadow=env.lagged_master() ^ (1 << offset))
-        await env.idle(2)
+        await env.idle(3)
         assert int(dut.lockstep_error.value) == 0, "difference in the injected group latched"
         # Group 0 is not being injected now: a difference there is latched.
         await env.clock(shadow=env.lagged_master() ^ 1)
-        await env.idle(1)
+        await env.idle(2)
         assert int(dut.lockstep_error.value) == 1
         assert await env.read(lm.REG_SYNDROME) == 1
         while env.model.st_busy:
@@ -231,15 +239,20 @@ async def test_selftest_pass(dut):
     await env.idle(1)
     env.pins["rst_n"] = 1
     await env.until_comparing()
-    start = await start_selftest(env)
     bit = env.rng.randrange(total)
-    await env.idle(2 * bit)
-    errors = []
-    for _ in range(2):
-        outputs = await env.clock(shadow=env.lagged_master() ^ (1 << bit))
-        errors.append(outputs.lockstep_error)
+
+    def differing():
+        return dict(shadow=env.lagged_master() ^ (1 << bit))
+    # The difference on shadow_data in clocks s + 2 bit and s + 2 bit + 1, compared in the
+    # injection clock of the bit and in the clean clock after it.
+    start = await start_selftest(env, **(differing() if bit == 0 else {}))
+    if bit:
+        await env.idle(2 * bit - 1)
+        await env.clock(**differing())
+    errors = [(await env.clock(**differing())).lockstep_error]
     errors.append((await env.clock()).lockstep_error)
-    # Without a self-test the error would show in the second clock already.
+    errors.append((await env.clock()).lockstep_error)
+    # Without a self-test the error would show in the second of these clocks already.
     assert errors == [0, 0, 1], f"lockstep_error in the three clocks: {errors}"
     assert await env.read(lm.REG_SYNDROME) == 1 << env.model.group_of_bit(bit)
 
@@ -406,27 +419,35 @@ async def clear_error(env):
     await env.until_comparing()
 
 
-async def difference_at_fall(env, name, at_ps, group, master_side, **read):
-    """A one-bit difference in group, on the master side (its word DELAY clocks before)
-    or the shadow side, in the clock in which the reset pin name falls at_ps into the
-    clock. Returns the STATUS read in that clock."""
+def shadow_difference(env, group):
+    """A shadow word that differs from the master's of DELAY clocks before in one bit of
+    group."""
     bit = env.rng.randrange(env.model.widths[group])
-    shadow = None
+    return env.lagged_master() ^ flip(env, group, bit)
+
+
+async def difference_at_fall(env, name, at_ps, group, master_side, **read):
+    """A one-bit difference in group compared in the clock in which the reset pin name
+    falls at_ps into the clock: on the master side (its word DELAY + 1 clocks before) or
+    the shadow side (its word of the clock before). Returns the STATUS read in that
+    clock."""
     if master_side:
+        bit = env.rng.randrange(env.model.widths[group])
         word = env.word()
         await env.clock(master=word, **read)
         # The shadow shows the true word DELAY clocks later; the master differed.
         env.master_history[-1] = word ^ flip(env, group, bit)
-        await env.idle(env.delay - 1, **read)
+        await env.idle(env.delay, **read)
     else:
-        shadow = env.lagged_master() ^ flip(env, group, bit)
-    await env.clock(shadow=shadow, falls={name: at_ps}, **read)
+        await env.clock(shadow=shadow_difference(env, group), **read)
+    await env.clock(falls={name: at_ps}, **read)
     return int(env.dut.reg_rdata.value)
 
 
 async def clocks_around_fall(env, name, selftest):
-    """Four falls of the reset pin name inside a clock, each with a real difference in
-    that clock where one can be seen; with selftest, each during a self-test."""
+    """Four falls of the reset pin name inside a clock, each with a real difference
+    compared in that clock where one can be seen; with selftest, each during a
+    self-test."""
     model = env.model
     rng = env.rng
     read = dict(read=1, addr=lm.REG_STATUS)
@@ -447,21 +468,25 @@ async def clocks_around_fall(env, name, selftest):
         else:
             # In an injection clock, a clean clock, and the self-test's last clock.
             where += " of a self-test"
-            await start_selftest(env)
             if index == len(FALL_POINTS) - 1:
                 step = 2 * total - 1
             else:
                 step = 2 * rng.randrange(total) + index % 2
-            # The fall in clock s + 1 + step, the STATUS read held from clock s + 1 on.
-            await env.idle(step, **read)
             injected = None if step % 2 else model.group_of_bit(step // 2)
             others = [group for group in range(model.groups) if group != injected]
             group = rng.choice(others) if others else None
-            if group is None:
-                await env.clock(falls={name: at_ps}, **read)
-                status = int(dut.reg_rdata.value)
-            else:
-                status = await difference_at_fall(env, name, at_ps, group, False, **read)
+            # The fall in clock s + 1 + step, the STATUS read held from clock s + 1 on; the
+            # shadow difference compared in it is driven in the clock before (s + step,
+            # the start clock itself when step = 0).
+            difference = {} if group is None else dict(shadow=shadow_difference(env, group))
+            await start_selftest(env, **(difference if step == 0 else {}))
+            if step:
+                await env.idle(step - 1, **read)
+                if group is not None:
+                    difference = dict(shadow=shadow_difference(env, group))
+                await env.clock(**difference, **read)
+            await env.clock(falls={name: at_ps}, **read)
+            status = int(dut.reg_rdata.value)
             assert status & lm.STATUS_COMPARING and status & lm.STATUS_ST_BUSY, (
                 f"{where}: STATUS {status:#04x} in that clock")
             await env.clock(**read)
@@ -516,8 +541,9 @@ async def side_reset_inside_clock(dut, name, seed, selftest):
 @cocotb.test()
 async def test_master_reset_inside_clock(dut):
     """master_rst_n falling at four points inside a clock (before and after its falling
-    edge, never at an edge), with a one-bit difference in that clock, on the master or
-    the shadow side. Watched continuously: COMPARING (the comparator's net, and STATUS as
+    edge, never at an edge), with a one-bit difference compared in that clock, on the
+    master side (its word DELAY + 1 clocks before) or the shadow side (its word of the
+    clock before). Watched continuously: COMPARING (the comparator's net, and STATUS as
     read, the read held over the clocks of the fall), lockstep_error and SYNDROME change
     only at rising edges of clk. The clock of the fall is still compared: STATUS reads
     COMPARING = 1 in it and 0 from the next clock, and the difference is latched with its
@@ -534,8 +560,9 @@ async def test_shadow_reset_inside_clock(dut):
 @cocotb.test()
 async def test_master_reset_inside_selftest(dut):
     """master_rst_n falling at four points inside a clock of a self-test (an injection
-    clock, a clean clock, the last clock), with a one-bit difference in a group not
-    injected into in that clock: watched as in test_master_reset_inside_clock. The
+    clock, a clean clock, the last clock), with a one-bit shadow difference compared in
+    that clock in a group not injected into in it: watched as in
+    test_master_reset_inside_clock. The
     clock of the fall is still judged and its difference latched: the self-test is
     abandoned at the edge that ends the next clock (ST_BUSY = 1 in it, then ST_ABORT),
     or ends with ST_DONE when the fall came in its last clock; no selftest_error."""
@@ -565,3 +592,4 @@ async def test_comparator_reset_inside_clock(dut):
         env.pins["rst_n"] = 1
         await env.until_comparing()
     check_watched(dut, monitor, len(FALL_POINTS), 0)
+
