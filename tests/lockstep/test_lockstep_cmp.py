@@ -2,14 +2,16 @@
 timing around each side's reset release, the latency and syndrome of a difference on
 either side in every group, the self-test's pass, abandon and fail paths, reset in
 operation, a reset falling inside a clock (COMPARING, ERROR and SYNDROME watched
-continuously for a change between edges), and random sequences. Every output is compared
+continuously for a change between edges), a side's own reset taken one edge before the
+comparator's copy (its reset values on its outputs while the comparator still compares),
+and random sequences. Every output is compared
 with the model in every clock; the tests add the specification's figures (latencies,
 self-test length) on top."""
 
 import cocotb
 from cocotb.handle import Force, Release
 
-from cmp_env import CLOCK_PS, CmpEnv, EdgeOnlyMonitor
+from cmp_env import CLOCK_PS, CLOCK_TO_OUTPUT_PS, CmpEnv, EdgeOnlyMonitor
 from model import lockstep_model as lm
 
 RESET_NAMES = ("rst_n", "master_rst_n", "shadow_rst_n")
@@ -593,3 +595,111 @@ async def test_comparator_reset_inside_clock(dut):
         await env.until_comparing()
     check_watched(dut, monitor, len(FALL_POINTS), 0)
 
+
+# A side's own reset tree may take a reset pin's fall at an edge E one edge before the
+# comparator's copy does (two reset_syncs on one pin, the fall inside the setup and hold
+# window of E): the side's word changes to its reset values just after E, as flop outputs
+# do, and the comparator's copy of the pin falls at one of these points after E.
+EARLY_FALL_POINTS = (CLOCK_TO_OUTPUT_PS + 1,) + FALL_POINTS
+
+
+def reset_word(env, running):
+    """A side's reset values, chosen to differ from its running word in every bit, so that
+    the word, if compared, differs in every group."""
+    return ~running & ((1 << env.total) - 1)
+
+
+async def side_reset_one_edge_early(env, side, at_ps, step=None):
+    """The side ("master" or "shadow") takes its reset at the edge E that starts a clock:
+    its word of that clock and of the two clocks after it is its reset word, driven just
+    after E; the comparator's pin for the side falls at_ps after E, so the comparator's
+    copy takes it at E + 1. With step, that clock is s + 1 + step of a self-test started
+    in clock s. The STATUS read is held from two clocks before the fall to the release;
+    the pin is released after the two clocks and the side shows its running words again.
+    Returns (STATUS in the clock of the fall, STATUS once comparing again)."""
+    pin = f"{side}_rst_n"
+    read = dict(read=1, addr=lm.REG_STATUS)
+    if step is None:
+        await env.idle(2, **read)
+    else:
+        await start_selftest(env)
+        await env.idle(step, **read)
+    for clock in range(3):
+        running = env.lagged_master() if side == "shadow" else env.word()
+        if clock == 0:
+            word = reset_word(env, running)
+            await env.clock(at_rise=(side,), falls={pin: at_ps}, **{side: word}, **read)
+            in_fall = int(env.dut.reg_rdata.value)
+        else:
+            await env.clock(**{side: word}, **read)
+        if side == "master":
+            # The shadow goes on with the master's running words, not its reset values.
+            env.master_history[-1] = running
+    env.pins[pin] = 1
+    await env.until_comparing()
+    return in_fall, await env.status()
+
+
+async def one_edge_early(dut, side, seed):
+    env = await started(dut, seed=seed)
+    model = env.model
+    total = env.total
+    monitor = edge_monitor(env)
+    cases = 0
+    for index, at_ps in enumerate(EARLY_FALL_POINTS):
+        # Outside a self-test, then in an injection clock, a clean clock or the last clock.
+        kinds = ("injection", "clean", "last")
+        kind = kinds[index % len(kinds)]
+        if kind == "last":
+            step = 2 * total - 1
+        else:
+            step = 2 * env.rng.randrange(total) + (kind == "clean")
+        for selftest in (False, True):
+            where = (f"{side} reset taken one edge early, the comparator's pin falling "
+                     f"{at_ps} ps after that edge")
+            if selftest:
+                where += f", in the {kind} clock s + {step + 1} of a self-test"
+            in_fall, after = await side_reset_one_edge_early(
+                env, side, at_ps, step if selftest else None)
+            cases += 1
+            assert in_fall & lm.STATUS_COMPARING, (
+                f"{where}: the clock of the fall not compared, STATUS {in_fall:#04x}")
+            assert int(dut.lockstep_error.value) == 0 and not model.error, (
+                f"{where}: lockstep_error = {int(dut.lockstep_error.value)}, "
+                f"SYNDROME {int(dut.u_compare.syndrome_q.value):#x}")
+            assert not after & lm.STATUS_ERROR, f"{where}: STATUS {after:#04x}"
+            assert await env.read(lm.REG_SYNDROME) == 0
+            if selftest:
+                assert in_fall & lm.STATUS_ST_BUSY, f"{where}: STATUS {in_fall:#04x} in the fall"
+                last = step == 2 * total - 1
+                verdict = lm.STATUS_ST_DONE if last else lm.STATUS_ST_ABORT
+                unwanted = lm.STATUS_ST_LAST_FAIL | lm.STATUS_ST_ERROR | lm.STATUS_ST_BUSY
+                assert after & verdict and not after & unwanted, (
+                    f"{where}: STATUS {after:#04x} after the reset")
+                assert int(dut.selftest_error.value) == 0, f"{where}: selftest_error"
+                assert await env.read(lm.REG_ST_SYNDROME) == 0, f"{where}: ST_SYNDROME"
+    check_watched(dut, monitor, cases, 0)
+    assert monitor.changes["lockstep_error"] == 0, monitor.changes
+
+
+@cocotb.test()
+async def test_shadow_reset_one_edge_early(dut):
+    """The shadow's own reset tree takes a reset at an edge E, the comparator's copy at
+    E + 1: shadow_data changes to the shadow's reset values just after E (differing from
+    its running word in every bit) while shadow_rst_n falls at five points after E (just
+    after the data, and 1/8 .. 7/8 of a clock), outside a self-test and during one (in an
+    injection clock, a clean clock, the last clock). The clock of the fall is compared
+    with operands from before the reset, the shadow's reset values reach the shadow
+    operand only once COMPARING is 0: no ERROR, SYNDROME 0, and in a self-test no
+    failure (ST_ABORT, or ST_DONE when the fall came in its last clock; ST_LAST_FAIL,
+    ST_ERROR, ST_SYNDROME and selftest_error 0). Watched as in
+    test_master_reset_inside_clock."""
+    await one_edge_early(dut, "shadow", seed=14)
+
+
+@cocotb.test()
+async def test_master_reset_one_edge_early(dut):
+    """The same as test_shadow_reset_one_edge_early with the master: master_data changes
+    to its reset values just after E while master_rst_n falls after E; the shadow goes on
+    with the master's running words."""
+    await one_edge_early(dut, "master", seed=15)
