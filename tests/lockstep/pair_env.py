@@ -59,7 +59,8 @@ class PairEnv(TopEnv):
                 if self.FAIL_ON_MISMATCH:
                     raise AssertionError(
                         f"lockstep_error rose at {now_ps()} ps (clock {clock_index(now_ps())}): "
-                        "the copies differed in the clock before")
+                        "the copies differed (a shadow output 2 clocks before, a master "
+                        "output DELAY + 2)")
 
     def side(self, name):
         return getattr(self.dut.u_pair, name)

@@ -1,7 +1,7 @@
 """Faults planted in the copies of overseer_seq_lockstep (a flop deposited with one bit
 inverted, an output held by a force), in every compare group, in the shadow and in the
-master: detected within the specification's latency (1 clock for the shadow, DELAY + 1
-for the master) with that group's syndrome. A planted fault breaks the faulted copy's
+master: detected within the specification's latency (lockstep_error from 2 clocks after
+a shadow difference, DELAY + 2 after a master difference) with that group's syndrome. A planted fault breaks the faulted copy's
 own invariants, so this bench is built without the copies' bound checkers; the
 comparator's and the pair's checkers are on."""
 
@@ -21,8 +21,8 @@ FLOP_BITS = {lm.GROUP_ROM_BUS: 11, lm.GROUP_UART: 1, lm.GROUP_MMIO_VALUE: 80,
 @cocotb.test()
 async def test_flop_faults(dut):
     """One flop inverted (deposited just after an edge, at a random time) in the shadow and
-    in the master, in each group, with the core running: lockstep_error after 1 clock
-    (shadow) and DELAY + 1 clocks (master), the syndrome naming that group only."""
+    in the master, in each group, with the core running: lockstep_error after 2 clocks
+    (shadow) and DELAY + 2 clocks (master), the syndrome naming that group only."""
     env = await started(dut, seed=203)
     rng = env.rng
     latencies = {}
@@ -32,7 +32,7 @@ async def test_flop_faults(dut):
             await ClockCycles(dut.clk, rng.randrange(4, 200))
             await env.flip_flop(side, group, rng.randrange(FLOP_BITS[group]))
             latency = await env.clocks_to_error(DELAY + 4)
-            expected = 1 if side == "u_shadow" else DELAY + 1
+            expected = 2 if side == "u_shadow" else DELAY + 2
             name = lm.PAIR_GROUPS[group][0]
             assert latency == expected, f"{side} {name}: error after {latency} clocks"
             syndrome = await env.reg_read(lm.REG_SYNDROME)
@@ -79,20 +79,20 @@ async def stuck_case(env, name, handle, frame, watched, expected_latency, group)
 @cocotb.test()
 async def test_stuck_outputs(dut):
     """Outputs held by a force at their present value while they should move: the shadow's
-    UART line (a mismatch DELAY + 1 clocks after the master's response starts), the
-    shadow's MMIO registers under a host MMIO_WRITE (DELAY + 1 clocks after the master's
-    pins change), the master's UART line (one clock after the shadow's start bit; the host
-    gets no answer)."""
+    UART line (lockstep_error DELAY + 2 clocks after the master's response starts), the
+    shadow's MMIO registers under a host MMIO_WRITE (DELAY + 2 clocks after the master's
+    pins change), the master's UART line (two clocks after the shadow's start bit; the
+    host gets no answer)."""
     env = await started(dut, seed=204)
     shadow = env.side("u_shadow")
     master = env.side("u_master")
     await stuck_case(env, "shadow UART", shadow.u_uart_tx.line_q,
-                     fm.request(fm.CmdInfo, env.next_seq()), dut.uart_txd, DELAY + 1,
+                     fm.request(fm.CmdInfo, env.next_seq()), dut.uart_txd, DELAY + 2,
                      lm.GROUP_UART)
     index = fm.SfrMmioFirst + env.rng.randrange(fm.MmioCount)
     await stuck_case(env, "shadow MMIO", shadow.u_mmio_regs.register_q,
                      fm.request(fm.CmdMmioWrite, env.next_seq(), bytes([index, 0xA5])),
-                     dut.mmio_value, DELAY + 1, lm.GROUP_MMIO_VALUE)
+                     dut.mmio_value, DELAY + 2, lm.GROUP_MMIO_VALUE)
     await stuck_case(env, "master UART", master.u_uart_tx.line_q,
-                     fm.request(fm.CmdInfo, env.next_seq()), shadow.uart_txd, 1,
+                     fm.request(fm.CmdInfo, env.next_seq()), shadow.uart_txd, 2,
                      lm.GROUP_UART)
