@@ -87,8 +87,9 @@ module lockstep_cmp_checker
   // in clock c raises lockstep_error from c + 2 and a master difference from
   // c + DELAY + 2 (with a_error_rises).
   a_master_operand :
-  assert property (@(posedge clk) disable iff (!history_valid)
-    master_q == $past(master_data, MasterLag))
+  assert property (@(posedge clk) disable iff (!history_valid) master_q == $past(
+      master_data, MasterLag
+  ))
   else $error("lockstep_cmp: the master operand is not master_data of DELAY + 1 clocks before");
 
   a_shadow_operand :
