@@ -1,5 +1,6 @@
 # lockstep_cmp with three groups (3, 1 and 4 bits) and DELAY 5: with the
-# shadow side equal to the master side delayed by DELAY, neither error output
+# shadow side equal to the master side delayed by DELAY (free while the shadow
+# is in reset, a reset of the shadow alone included), neither error output
 # ever rises, COMPARING follows the enable rule, and the self-test injects one
 # bit inside the expected group. k-induction. Run from this directory:
 # sby -f lockstep_cmp.sby
