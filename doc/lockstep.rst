@@ -440,9 +440,17 @@ Checkers and formal
 ``lockstep_cmp_checker`` (bound to ``lockstep_cmp``) and
 ``reg_port_checker`` assert, among others:
 
+* the operands are registered on entry: ``master_q`` is ``master_data`` of
+  ``DELAY`` + 1 clocks earlier and ``shadow_q`` is ``shadow_data`` of the
+  clock before (with the next bullet: ``lockstep_error`` from clock c + 2
+  after a shadow difference in clock c, from c + ``DELAY`` + 2 after a
+  master difference);
 * ERROR rises exactly when the real mismatch of the previous clock is not 0,
   SYNDROME takes it then, and neither changes afterwards until ``rst_n``;
 * COMPARING follows the enable rule above;
+* in simulation, COMPARING, ERROR, SYNDROME, ST_BUSY, ST_ABORT and ST_ERROR
+  change only in the time step of a rising edge of ``clk`` (a check against
+  the time of the last edge; it has no clocked form and is not proved);
 * ST_BUSY lasts 2 x ``TOTAL_WIDTH`` clocks unless abandoned; the injection
   mask has exactly one bit set in each injection clock and none in any other
   clock, and that bit lies in the expected group;
@@ -453,26 +461,32 @@ Checkers and formal
 clock, the shadow's inputs equal the master's inputs of that clock, and that
 the shadow's reset input follows the rule above.
 
-SymbiYosys proves on ``lockstep_cmp`` with its delay line (``formal/lockstep``,
-k-induction, complete), for two configurations (groups of 3, 1 and 4 bits
-with ``DELAY`` = 5; the pair's five groups with ``DELAY`` = 2). The harness
-asserts every reset in the first clock and leaves the register port,
-``rst_n``, ``master_rst_n`` and ``master_data`` free afterwards; it drives
-``shadow_rst_n`` with ``master_rst_n`` delayed by ``DELAY``, and constrains
+SymbiYosys proves on ``lockstep_cmp`` with its delay line and shadow register
+(``formal/lockstep``, k-induction, complete), for two configurations (groups
+of 3, 1 and 4 bits with ``DELAY`` = 5; the pair's five groups with ``DELAY``
+= 2). The harness asserts every reset in the first clock and leaves the
+register port, ``rst_n``, ``master_rst_n`` and ``master_data`` free
+afterwards; it drives ``shadow_rst_n`` with ``master_rst_n`` delayed by
+``DELAY`` and with a free reset of the shadow alone, and constrains
 ``shadow_data`` to equal ``master_data`` of ``DELAY`` clocks earlier whenever
-the master was out of reset in that clock (free otherwise). Proved:
-``lockstep_error`` and ``selftest_error`` never rise; STATUS.COMPARING, read
-through the register port, follows the enable rule (written in the harness
-from this chapter); in each injection clock exactly one bit is injected,
-inside the expected group, none in any other clock, and the self-test
-counters stay in range. The same
-properties are concurrent assertions in the checker. The first proof was
-also run on copies with one planted fault each (master delay one clock short,
-the injected group not excluded from the real mismatch, no forced difference,
-a missing injection, a verdict that ignores the detection, injection in the
-clean clocks, the enable one clock early, the enable or its counter ignoring the master's reset, the
-counter ignoring the comparator's reset) and failed on each; the second was
-not run with planted faults.
+the master was out of reset in that clock and the shadow's conditioned reset
+is 0 in this one (free otherwise: the shadow's own ``reset_sync`` may put its
+reset values on ``shadow_data`` in the clock in which the comparator's
+``shadow_rst_n`` falls). Proved: ``lockstep_error`` and ``selftest_error``
+never rise; STATUS.COMPARING, read through the register port, follows the
+enable rule (written in the harness from this chapter); in each injection
+clock exactly one bit is injected, inside the expected group, none in any
+other clock, and the self-test counters stay in range. The same properties
+are concurrent assertions in the checker. Both proofs were also run on copies
+with one planted fault each (master delay one clock short, the shadow
+register removed, the injected group not excluded from the real mismatch, no
+forced difference, a missing injection of the first bit and of the last bit,
+a verdict that ignores the detection, injection in the clean clocks, the
+enable one clock early, the enable ignoring the shadow's flag, the shadow's
+flag ignoring its reset, the enable with terms of the resets, the counter
+ignoring the master's or the comparator's reset). Each failed with a
+counterexample, except the missing injection of the last bit, which
+k-induction leaves undecided at both depths (not proved).
 
 Tests (from this chapter)
 =========================
@@ -503,7 +517,10 @@ ST_BUSY and ST_DONE) and its fail path (a forced stuck mismatch signal) and
 abandon path; reset in operation; ``master_rst_n`` or ``shadow_rst_n``
 falling inside a clock, with a difference present and during a self-test,
 with COMPARING checked to change only at ``clk`` edges and the clock of the
-fall still compared; the enable timing at ``DELAY`` - 1, ``DELAY`` and
+fall still compared; a side's own reset taken one edge before the
+comparator's copy (its outputs changing to reset values just after an edge,
+its pin at the comparator falling after that edge, at five points, outside
+and during a self-test) with no ERROR and no self-test failure; the enable timing at ``DELAY`` - 1, ``DELAY`` and
 ``DELAY`` + 1 clocks around the shadow's release;
 ``lockstep_cmp`` alone with other ``GROUPS`` and ``DELAY`` values. A fault
 forced on a copy's output port also trips that copy's own bound checkers; the
