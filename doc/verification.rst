@@ -327,10 +327,18 @@ bench                           level and parameters          checks
                                                               clock's events overfill
 ``lockstep_cmp_default``        ``lockstep_cmp``, groups 8,   register map; COMPARING around each side's release
                                 8, 8, 8 bits, DELAY 2         (DELAY - 1, DELAY, DELAY + 1) and resets; latency
-                                                              and syndrome of a difference on either side in every
-                                                              group; the self-test's pass, abandon and fail paths
-                                                              (mismatch signals forced); reset in operation;
-                                                              random sequences; every clock against the model
+                                                              (2 and DELAY + 2 clocks) and syndrome of a
+                                                              difference on either side in every group; the
+                                                              self-test's pass, abandon and fail paths (mismatch
+                                                              signals forced); reset in operation; each reset pin
+                                                              falling inside a clock, also in a self-test, with
+                                                              COMPARING and the latched status watched for
+                                                              changes between edges; a side's own reset taken one
+                                                              edge before the comparator's copy (its reset values
+                                                              just after the edge, the pin falling at five points
+                                                              after it, also in a self-test): no ERROR, no
+                                                              self-test failure; random sequences; every clock
+                                                              against the model
 ``lockstep_cmp_pair_groups``    the pair's five groups (27,   the same tests
                                 1, 80, 21, 6 bits), DELAY 2
 ``lockstep_cmp_one_bit``        one group of 1 bit, DELAY 3   the same tests
@@ -343,11 +351,13 @@ bench                           level and parameters          checks
                                 DELAY 2; every checker        RESET_CORE) and a random program against the ISA
                                                               model, with no mismatch; the self-test's pass and
                                                               fail paths; reset in operation with the pair's
-                                                              enable timing
+                                                              enable timing (COMPARING from the clock after edge
+                                                              5 + DELAY)
 ``lockstep_pair_faults``        DELAY 3, without the copies'  a flop inverted in each group of the shadow and of
-                                checkers                      the master: ``lockstep_error`` after 1 and DELAY + 1
+                                checkers                      the master: ``lockstep_error`` after 2 and DELAY + 2
                                                               clocks with that group's syndrome; outputs held by a
-                                                              force (UART line, MMIO registers); and the tests of
+                                                              force (UART line, MMIO registers: DELAY + 2 clocks;
+                                                              the master's UART line: 2 clocks); and the tests of
                                                               ``lockstep_pair``
 ``lockstep_pair_commands``      DELAY 2, BAUD_DIV 4           the whole ``top_commands`` module on the pair; a
                                                               rise of ``lockstep_error`` fails the test
@@ -978,12 +988,15 @@ the bound-checker assertions that restate them as concurrent SVA.
        pulse, each fault and each request
    * - ``lockstep/lockstep_cmp.sby``: ``lockstep_cmp``, groups of 3, 1 and 4
        bits, ``DELAY`` = 5; the shadow side equal to the master side of
-       ``DELAY`` clocks earlier while the master was out of reset
+       ``DELAY`` clocks earlier while the master was out of reset and the
+       shadow is out of reset; the shadow's reset the master's delayed and a
+       free reset of the shadow alone, its outputs free while in reset
      - k-induction, depth 16
      - neither ``lockstep_error`` nor ``selftest_error`` rises; COMPARING
-       follows the enable rule; in each injection clock exactly one bit is
-       injected, inside the expected group, none in any other clock; the
-       self-test counters stay in range
+       follows the enable rule (``DELAY`` + 1 edges of the comparator's and
+       the master's resets, one of the shadow's); in each injection clock
+       exactly one bit is injected, inside the expected group, none in any
+       other clock; the self-test counters stay in range
    * - ``lockstep/lockstep_cmp_seq.sby``: the same harness with the pair's
        five groups (27, 1, 80, 21 and 6 bits), ``DELAY`` = 2
      - k-induction, depth 10
