@@ -694,8 +694,8 @@ Known issues
 
 * ``make pnr BLOCK=rom_scrub`` checks the shim's own paths against a
   tighter budget than this chapter's: 0.125 P each way
-  (``flow/rom_scrub/constraint.sdc``); the layout meets it with 2.883 ns
-  (slow corner) from the sequencer-side pins to the memory pins and 0.691 ns
+  (``flow/rom_scrub/constraint.sdc``); the layout meets it with 3.033 ns
+  (slow corner) from the sequencer-side pins to the memory pins and 0.693 ns
   back. The sequencer's own layout still constrains its program-memory
   outputs at 0.75 P (a quarter period outside), not at the 0.5 P that this
   chapter's budget needs in front of the shim; they come from registers

@@ -61,26 +61,27 @@ pair, whose layout keeps one net with an antenna violation.
 | block (`BLOCK`) | cells (instances with taps, fill, diodes) | cell area / die, um^2 | slow corner slack, ns | fast corner slack, ns | nets routed, DRC, antenna | gate-level (`make gls`) |
 |---|---|---|---|---|---|---|
 | `mmio_bridge` | 434 | 3,259 / 11,399 | +2.542 / +0.716 | +5.382 / +0.219 | 393 of 393, 0, 0 | passes, 44 flops known after reset |
-| `overseer_wdt` (`wdt`) | 3,180 | 23,392 / 79,501 | +8.396 / +0.710 | +11.810 / +0.217 | 2,373 of 2,373, 0, 0 | passes, 352 flops known (the start and service crossing's word register, data without reset, excepted) |
+| `overseer_wdt` (`wdt`) | 3,421 | 26,270 / 89,156 | +8.462 / +0.712 | +11.837 / +0.217 | 2,445 of 2,445, 0, 0 | passes, 378 flops known (the start and service crossing's two word registers, data without reset, excepted) |
 | `overseer_icap` (`icap`) | 8,085 | 64,247 / 205,005 | +6.364 / +0.717 | +11.335 / +0.219 | 5,598 of 5,598, 0, 0 | passes, 385 flops known (the FIFO storage, unreset data, excepted) |
 | `overseer_safe_out` (`safe_out`) | 2,476 | 17,041 / 59,292 | +8.502 / +0.711 | +9.557 / +0.217 | 1,917 of 1,917, 0, 0 | passes, 245 flops known |
-| `lockstep_cmp` (`lockstep`) | 667 | 5,176 / 18,905 | +11.092 / +0.667 | +12.770 / +0.201 | 562 of 562, 0, 0 | passes, 99 flops known |
+| `lockstep_cmp` (`lockstep`) | 796 | 6,783 / 23,676 | +11.108 / +0.664 | +12.746 / +0.199 | 634 of 634, 0, 0 | passes, 164 flops known |
 | `overseer_seq_lockstep` (`seq_lockstep`) | 51,204 (15,272 and 15,462 cells in the two copies) | 440,459 / 1,334,670 | +5.289 / +0.349 | +12.372 / +0.144 | 33,245 of 33,245, 0, **1: target missed** (see the known issues) | passes, 2,096 flops known 10 clocks and the 4,608 RAM flops 268 clocks after reset; 7.7 ms of block time in 779 s |
-| `overseer_rom_scrub` (`rom_scrub`) | 2,276 | 16,592 / 57,569 | +0.508 / +0.722 | +2.466 / +0.221 | 1,744 of 1,744, 0, 0 | passes, 256 flops known |
+| `overseer_rom_scrub` (`rom_scrub`) | 2,301 | 16,918 / 58,177 | +0.358 / +0.710 | +2.414 / +0.216 | 1,727 of 1,727, 0, 0 | passes, 256 flops known |
 | `overseer_dualch` (`dualch`, release 1.2) | 3,248 | 22,382 / 76,726 | +8.266 / +0.714 | +11.760 / +0.218 | 2,520 of 2,520, 0, 0 | passes, 325 flops known |
 
 The register port's same-clock read, from the same layouts (`make
 pnr-report`): the bridge's constraints leave it 0.250 P to its target pins
 and 0.250 P from `tgt_rdata`, at both corners, and the watchdog's and
-`lockstep_cmp`'s 0.500 P from `reg_addr` and `reg_read` to `reg_rdata`: one
-period in all. The check ran on the bridge, watchdog and `lockstep_cmp`
-layouts; the other targets' layouts were made before it and were not run
-through it (their constraints give the same 0.25 P in and out on the port).
+`lockstep_cmp`'s and the scrubber's 0.500 P from `reg_addr` and `reg_read`
+to `reg_rdata`: one period in all. The check ran on the bridge, watchdog,
+`lockstep_cmp` and scrubber layouts; the other targets' layouts were made
+before it and were not run through it (their constraints give the same
+0.25 P in and out on the port).
 
 Pass-through and asynchronous paths, from the same layouts (`make
-pnr-report`): the scrubber's sequencer-to-memory path takes 2.883 ns at the
-slow corner (0.925 ns fast) and its memory-to-sequencer path 0.691 ns
-(0.243 ns), each within the 0.125-period (3.391 ns) budget that its
+pnr-report`): the scrubber's sequencer-to-memory path takes 3.033 ns at the
+slow corner (0.977 ns fast) and its memory-to-sequencer path 0.693 ns
+(0.245 ns), each within the 0.125-period (3.391 ns) budget that its
 constraints give it; the safe-state driver's `safe_req_n` to `out_drive` path
 takes 1.314 ns slow (0.443 ns fast) against its chapter's 10 ns.
 
