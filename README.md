@@ -103,7 +103,7 @@ in the clock after a channel leaves OK (`dualch_*`).
 | coverage | 90 % of lines and branches, every cover point | sequencer and companion blocks together: lines 2,442 of 2,443, branches 1,102 of 1,106 (99.6 %); every file at least 99.1 % / 96.6 % (`frame_rx`), every companion file 100 % / 100 %; 48 of 48 cover points hit; 17 exclusions with reasons | `make coverage` |
 | formal | complete proofs of the key control properties | 30 of 30 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
 | mutants, sequencer | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by `eqy`, 2 waived with reasons, 0 survived | `make mutants` |
-| mutants, companion blocks | 30 one-line faults over the companion blocks, at least four a block, at most two waived | 29 killed, 1 proved equivalent by `eqy` on its block's top (the watchdog's STATUS default), none waived (15 control, 15 datapath, at least four in each of the seven blocks) | `make mutants` |
+| mutants, companion blocks | 30 one-line faults over the companion blocks, at least four a block, at most two waived | 30 killed, none equivalent or waived (15 control, 15 datapath, at least four in each of the seven blocks) | `make mutants` |
 | CI time | 8 cores: ten minutes for `lint test elab`, thirty in all; 2 cores (`taskset -c 0,1`): 75 minutes | 2 cores: `.ci/run` 47 min 39 s on a clean clone with an empty HOME (`make test` 1,356 s, `make mutants` about 22.5 min); 8 cores, beside a running layout: 8 min 21 s for `lint test elab`, 22 min 41 s in all | `.ci/run` |
 
 ## What works
