@@ -1316,7 +1316,8 @@ gate-level test from X                  passes on the synthesized netlist       
 
 The layout took three flow settings beyond the stock ones, each with its
 reason in ``flow/common.mk`` (which every block's ``config.mk`` includes):
-two post-route antenna passes (earlier runs spent their time in repeated antenna re-routes), one site of cell padding at
+two post-route antenna passes (earlier runs spent their time in repeated antenna re-routes; the lockstep pair's
+``config.mk`` takes the flow's default of five, since with two one of its nets kept its violation), one site of cell padding at
 30 % core utilization (a run without it kept 14 met1 shorts at dense ALU and
 register-file spots through eight detailed-route iterations), and a 10 um
 core margin (a run with the default 1 um kept 33 met3 spacing violations
@@ -1385,17 +1386,6 @@ today that file lists none.
        CPUs, 47 min 39 s pinned to two
      - the lockstep pair's detailed route ran beside the 8-CPU run, and its
        gate-level test beside the first part of the 2-CPU run
-   * - the lockstep pair's layout (``make pnr BLOCK=seq_lockstep``) misses
-       one target: one net with an antenna violation after the flow's two
-       post-route repair passes (``u_cmp/u_master_delay/net6266``, a met3
-       side-area ratio of 6,643 against 5,039, into a delay-line flop of the
-       comparator); every other target is met: 33,245 of 33,245 nets routed,
-       0 DRC, setup / hold +5.289 / +0.349 ns slow and +12.372 / +0.144 ns
-       fast, 15,272 and 15,462 cells in the two copies
-     - the third layout of the pair, the first to finish (the two before
-       were stopped in detailed route); a run with more repair passes or an
-       antenna margin was not made: about 31,000 cells at two corners take
-       over 90 minutes on this machine beside the other work
    * - a fall of ``rst_n`` inside the setup and hold window of a ``clk`` edge
        during a PROG_WRITE burst can reset part of the host's program-memory
        address and data registers at that edge and leave the write strobe

@@ -55,8 +55,7 @@ every port with a delay, each block by `make pnr BLOCK=<block>` on this
 commit's RTL; gate-level: `make gls BLOCK=<block>` on the layout's
 synthesized netlist, from X, with the flop probe. The slack columns are
 setup / hold; the targets are >= 0 at both corners, every net routed, no
-router DRC or antenna violation. Every block meets them but the lockstep
-pair, whose layout keeps one net with an antenna violation.
+router DRC or antenna violation. Every block meets them.
 
 | block (`BLOCK`) | cells (instances with taps, fill, diodes) | cell area / die, um^2 | slow corner slack, ns | fast corner slack, ns | nets routed, DRC, antenna | gate-level (`make gls`) |
 |---|---|---|---|---|---|---|
@@ -65,16 +64,16 @@ pair, whose layout keeps one net with an antenna violation.
 | `overseer_icap` (`icap`) | 8,085 | 64,247 / 205,005 | +6.364 / +0.717 | +11.335 / +0.219 | 5,598 of 5,598, 0, 0 | passes, 385 flops known (the FIFO storage, unreset data, excepted) |
 | `overseer_safe_out` (`safe_out`) | 2,476 | 17,041 / 59,292 | +8.502 / +0.711 | +9.557 / +0.217 | 1,917 of 1,917, 0, 0 | passes, 245 flops known |
 | `lockstep_cmp` (`lockstep`) | 796 | 6,783 / 23,676 | +11.108 / +0.664 | +12.746 / +0.199 | 634 of 634, 0, 0 | passes, 164 flops known |
-| `overseer_seq_lockstep` (`seq_lockstep`) | 51,204 (15,272 and 15,462 cells in the two copies) | 440,459 / 1,334,670 | +5.289 / +0.349 | +12.372 / +0.144 | 33,245 of 33,245, 0, **1: target missed** (see the known issues) | passes, 2,096 flops known 10 clocks and the 4,608 RAM flops 268 clocks after reset; 7.7 ms of block time in 779 s |
+| `overseer_seq_lockstep` (`seq_lockstep`) | 51,445 (15,247 and 15,431 cells in the two copies) | 445,866 / 1,353,060 | +4.617 / +0.315 | +12.342 / +0.131 | 33,436 of 33,436, 0, 0 | passes, 2,367 flops known 10 clocks and the 4,608 RAM flops 268 clocks after reset; 7.7 ms of block time in 329 s |
 | `overseer_rom_scrub` (`rom_scrub`) | 2,301 | 16,918 / 58,177 | +0.358 / +0.710 | +2.414 / +0.216 | 1,727 of 1,727, 0, 0 | passes, 256 flops known |
 | `overseer_dualch` (`dualch`, release 1.2) | 3,248 | 22,382 / 76,726 | +8.266 / +0.714 | +11.760 / +0.218 | 2,520 of 2,520, 0, 0 | passes, 325 flops known |
 
 The register port's same-clock read, from the same layouts (`make
 pnr-report`): the bridge's constraints leave it 0.250 P to its target pins
 and 0.250 P from `tgt_rdata`, at both corners, and the watchdog's and
-`lockstep_cmp`'s and the scrubber's 0.500 P from `reg_addr` and `reg_read`
-to `reg_rdata`: one period in all. The check ran on the bridge, watchdog,
-`lockstep_cmp` and scrubber layouts; the other targets' layouts were made
+`lockstep_cmp`'s, the lockstep pair's and the scrubber's 0.500 P from
+`reg_addr` and `reg_read` to `reg_rdata`: one period in all. The check ran
+on the bridge, watchdog, `lockstep_cmp`, pair and scrubber layouts; the other targets' layouts were made
 before it and were not run through it (their constraints give the same
 0.25 P in and out on the port).
 
