@@ -1187,10 +1187,10 @@ runs ``make lint test elab coverage formal mutants`` (``coverage`` after
 counts cores), aiming
 at ten minutes for ``lint test elab`` and thirty in all on 8 cores, and at
 75 minutes on 2. Measured on clean clones with an empty HOME: pinned to two
-CPUs (``taskset -c 0,1``) 47 min 39 s in all, of which ``make test`` 1,356 s
-and ``make mutants`` about 22.5 minutes; on 8 CPUs 8 min 21 s for ``lint
-test elab`` and 22 min 41 s in all, beside a running layout (the README
-gives the rest).
+CPUs (``taskset -c 0,1``) 26 min 31 s in all, of which ``make test`` 673 s
+and ``make mutants`` about 14.5 minutes; on 8 CPUs 3 min 28 s for ``lint
+test elab`` and 13 min 2 s in all, the latter beside a gate-level run (the
+README gives the rest).
 
 Mutation faults
 ===============
@@ -1381,11 +1381,11 @@ today that file lists none.
      - the frame model keeps no clock; the core benches
        (``core_irq_halted_banks1*``) place the edge at every clock, the host
        write's own included, through the debug port
-   * - the CI times of ``.ci/run`` were not measured on an idle machine:
-       8 min 21 s for ``make lint test elab`` and 22 min 41 s in all on 8
-       CPUs, 47 min 39 s pinned to two
-     - the lockstep pair's detailed route ran beside the 8-CPU run, and its
-       gate-level test beside the first part of the 2-CPU run
+   * - the 8-CPU time of the whole ``.ci/run`` (13 min 2 s) was not
+       measured on an idle machine; ``make lint test elab`` alone (3 min
+       28 s) and the 2-CPU run (26 min 31 s) were
+     - the lockstep pair's gate-level test (one Icarus process) ran beside
+       the 8-CPU run
    * - a fall of ``rst_n`` inside the setup and hold window of a ``clk`` edge
        during a PROG_WRITE burst can reset part of the host's program-memory
        address and data registers at that edge and leave the write strobe

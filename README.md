@@ -99,11 +99,11 @@ in the clock after a channel leaves OK (`dualch_*`).
 
 | figure | target (specification) | measured | make target |
 |---|---|---|---|
-| coverage | 90 % of lines and branches, every cover point | sequencer and companion blocks together: lines 2,442 of 2,443, branches 1,102 of 1,106 (99.6 %); every file at least 99.1 % / 96.6 % (`frame_rx`), every companion file 100 % / 100 %; 48 of 48 cover points hit; 17 exclusions with reasons | `make coverage` |
-| formal | complete proofs of the key control properties | 30 of 30 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
+| coverage | 90 % of lines and branches, every cover point | sequencer and companion blocks together: lines 2,452 of 2,453, branches 1,106 of 1,110 (99.6 %); every file at least 99.1 % / 96.6 % (`frame_rx`), every companion file 100 % / 100 %; 48 of 48 cover points hit; 17 exclusions with reasons | `make coverage` |
+| formal | complete proofs of the key control properties | 32 of 32 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
 | mutants, sequencer | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by `eqy`, 2 waived with reasons, 0 survived | `make mutants` |
 | mutants, companion blocks | 30 one-line faults over the companion blocks, at least four a block, at most two waived | 30 killed, none equivalent or waived (15 control, 15 datapath, at least four in each of the seven blocks) | `make mutants` |
-| CI time | 8 cores: ten minutes for `lint test elab`, thirty in all; 2 cores (`taskset -c 0,1`): 75 minutes | 2 cores: `.ci/run` 47 min 39 s on a clean clone with an empty HOME (`make test` 1,356 s, `make mutants` about 22.5 min); 8 cores, beside a running layout: 8 min 21 s for `lint test elab`, 22 min 41 s in all | `.ci/run` |
+| CI time | 8 cores: ten minutes for `lint test elab`, thirty in all; 2 cores (`taskset -c 0,1`): 75 minutes | 2 cores: `.ci/run` 26 min 31 s on a clean clone with an empty HOME (`make test` 673 s, `make mutants` about 14.5 min); 8 cores: 3 min 28 s for `lint test elab` (idle machine), 13 min 2 s in all (beside a gate-level run) | `.ci/run` |
 
 ## What works
 
@@ -207,18 +207,17 @@ one by one:
 | `make gls` | one top-level test of the block's synthesized netlist (`BLOCK=`, `GLS_NETLIST`, default the flow's `1_2_yosys.v`) in Icarus with the kit's cell models, from X: every control output and every reset flop known after reset (a flop probe generated from the netlist), then one test against the block's model (for the sequencer: INFO, PROG_WRITE, RUN, MMIO writes on the pins, HALT, STATUS against the frame model); outside CI. |
 | `make format` | rewrites every `.sv` file in Verible's format. |
 
-CI time. `.ci/run` on clean clones with an empty HOME, on 2026-12-19, on
-this 8-core machine while a layout and a gate-level run went on beside
-them. Pinned to two CPUs (`taskset -c 0,1`): 47 min 39 s (rc 0), of which
-about half a minute for the venv and `make lint`, `make test` 1,356 s
-(80 benches on 41 model builds, 2,629 CPU seconds, 869 of them builds),
-`make elab` 34 s, `make coverage` 4 s, `make formal` about 70 s (30 tasks)
-and `make mutants` about 22.5 min (30 sequencer and 30 companion faults,
-2 jobs). On all 8 CPUs, with the lockstep pair's detailed route running
-beside it for most of the time: 22 min 41 s in all (rc 0), 8 min 21 s to the
-end of `make lint test elab` (`make test` 435 s with 8 jobs), `make mutants`
-about 14 min; not measured on an idle machine. Before the build sharing,
-`make test` took 5,851 CPU seconds for 52 benches on this machine.
+CI time. `.ci/run` on clean clones with an empty HOME, on 2026-12-20, on
+this 8-core machine. Pinned to two CPUs (`taskset -c 0,1`), with nothing else
+running: 26 min 31 s (rc 0), of which about 11 min 40 s to the end of `make
+lint test elab` (`make test` 673 s: 81 benches on 41 model builds, 1,308 CPU
+seconds, 440 of them builds), `make coverage` 3 s, `make formal` about a
+minute (32 tasks) and `make mutants` about 14.5 min (30 sequencer and 30
+companion faults, 2 jobs). On all 8 CPUs: 13 min 2 s in all (rc 0), with the
+lockstep pair's gate-level test running beside it; `make lint test elab`
+alone, on a clean clone of the same commit with nothing beside it, 3 min
+28 s (`make test` 183 s with 8 jobs). Before the build sharing, `make test`
+took 5,851 CPU seconds for 52 benches on this machine.
 `tests/run.py` prints each bench's and each build's wall and CPU seconds and
 simulated time (also in `build/sim/timings.txt`).
 
