@@ -146,39 +146,24 @@ module cdc_handshake_checker #(
 
   // dst_valid and dst_data reach users that the destination reset may not
   // reset, so they change only at a dst_clk edge, never when only a reset
-  // moves. The edge time is taken in the active region of the edge, before
-  // the flops' nonblocking updates, so every change at an edge sees it.
-  realtime dst_edge_time;
-  initial dst_edge_time = 0.0;
-  /* verilator lint_off BLKSEQ */
-  always @(posedge dst_clk) dst_edge_time = $realtime;
-  /* verilator lint_on BLKSEQ */
+  // moves.
+  edge_only_checker #(
+      .WIDTH(1),
+      .NAME ("cdc_handshake: dst_valid")
+  ) u_dst_valid_only_at_edge (
+      .clk    (dst_clk),
+      .enable (dst_started),
+      .watched(dst_valid)
+  );
 
-  always @(dst_valid) begin
-    if (dst_started) begin
-      a_dst_valid_only_at_edge :
-      assert ($realtime == dst_edge_time)
-      else
-        $error(
-            "cdc_handshake: dst_valid changed at %0t, not at a dst_clk edge (last %0t)",
-            $realtime,
-            dst_edge_time
-        );
-    end
-  end
-
-  always @(dst_data) begin
-    if (dst_started) begin
-      a_dst_data_only_at_edge :
-      assert ($realtime == dst_edge_time)
-      else
-        $error(
-            "cdc_handshake: dst_data changed at %0t, not at a dst_clk edge (last %0t)",
-            $realtime,
-            dst_edge_time
-        );
-    end
-  end
+  edge_only_checker #(
+      .WIDTH(WIDTH),
+      .NAME ("cdc_handshake: dst_data")
+  ) u_dst_data_only_at_edge (
+      .clk    (dst_clk),
+      .enable (dst_started),
+      .watched(dst_data)
+  );
 
   // A destination in reset holds what its synchronizer had until its own
   // edges flush it; only a destination out of reset may sample.

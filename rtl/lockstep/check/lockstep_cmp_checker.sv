@@ -44,9 +44,6 @@ module lockstep_cmp_checker
   // inside a clock leaves that clock compared.
   int unsigned quiet_clocks;
   bit shadow_rst_seen;
-  // Time of the last rising edge of clk: COMPARING and the latched status change
-  // only in that time step, never when a side's reset asserts between edges.
-  realtime last_edge_time;
   bit [7:0] edges_seen;
   bit [11:0] busy_clocks;  // clocks of the running self-test before this one
   bit started;
@@ -60,11 +57,6 @@ module lockstep_cmp_checker
     shadow_rst_seen = 1'b1;
     edges_seen      = '0;
     busy_clocks     = '0;
-    last_edge_time  = 0;
-  end
-
-  always @(posedge clk) begin
-    last_edge_time <= $realtime;
   end
 
   always @(posedge clk) begin
@@ -101,15 +93,16 @@ module lockstep_cmp_checker
     comparing == (!shadow_rst_seen && (quiet_clocks >= MasterLag)))
   else $error("lockstep_cmp: COMPARING does not follow the enable rule");
 
-  // Simulation only: a change between two edges has no clocked form, so each
-  // change is compared with the time of the last edge.
-  always @(comparing or error or syndrome or st_busy or st_abort or st_error) begin
-    if (started) begin
-      a_status_at_edges :
-      assert ($realtime == last_edge_time)
-      else $error("lockstep_cmp: COMPARING or the latched status changed between clk edges");
-    end
-  end
+  // COMPARING and the latched status change only at clk edges, never when a
+  // side's reset asserts between edges.
+  edge_only_checker #(
+      .WIDTH(5 + GROUPS),
+      .NAME ("lockstep_cmp: COMPARING or the latched status")
+  ) u_status_at_edges (
+      .clk    (clk),
+      .enable (started),
+      .watched({comparing, error, syndrome, st_busy, st_abort, st_error})
+  );
 
   a_no_mismatch_when_disabled :
   assert property (@(posedge clk) disable iff (!started) !comparing |-> detected == '0)
