@@ -615,6 +615,20 @@ def check_cut(board, trial):
         board.fail("a transfer after the reset is taken", f"{what}: load at {trial['clean']} ps")
 
 
+async def judge_trials(env, trials, check, count_name, label):
+    """Let the last trial's transfers finish, run the scoreboard over the whole record, add
+    each trial's own checks, and report; returns the scoreboard's figures."""
+    await Timer(8 * env.slow, unit="ps")
+    env.end()
+    board = Scoreboard(env)
+    violations, figures = board.run()
+    for trial in trials:
+        check(board, trial)
+    figures[count_name] = len(trials)
+    report(label, violations, figures)
+    return figures
+
+
 async def run_cuts(dut, src_period, dst_period, seed):
     env = Env(dut, src_period, dst_period, seed)
     await env.start()
@@ -623,14 +637,8 @@ async def run_cuts(dut, src_period, dst_period, seed):
         for share in CUT_SHARES:
             for width in cut_widths(env):
                 trials.append(await cut_trial(env, clock, share, width))
-    await Timer(8 * env.slow, unit="ps")
-    env.end()
-    board = Scoreboard(env)
-    violations, figures = board.run()
-    for trial in trials:
-        check_cut(board, trial)
-    figures["cut trials"] = len(trials)
-    report(f"cuts src {src_period} ps dst {dst_period} ps", violations, figures)
+    figures = await judge_trials(env, trials, check_cut, "cut trials",
+                                 f"cuts src {src_period} ps dst {dst_period} ps")
     assert len(trials) == len(CUT_CLOCKS) * len(CUT_SHARES) * 2, figures
     assert figures.get("deliveries at an edge in reset", 0) >= len(CUT_SHARES) * 2, figures
 
@@ -770,14 +778,8 @@ async def run_reset_loads(dut, src_period, dst_period, seed):
     for kind, share in LOAD_FALLS:
         for width in load_widths(env):
             trials.append(await reset_load_trial(env, kind, share, width))
-    await Timer(8 * env.slow, unit="ps")
-    env.end()
-    board = Scoreboard(env)
-    violations, figures = board.run()
-    for trial in trials:
-        check_reset_load(board, trial)
-    figures["reset-load trials"] = len(trials)
-    report(f"loads in reset src {src_period} ps dst {dst_period} ps", violations, figures)
+    figures = await judge_trials(env, trials, check_reset_load, "reset-load trials",
+                                 f"loads in reset src {src_period} ps dst {dst_period} ps")
     assert len(trials) == len(LOAD_FALLS) * 3, figures
     assert figures.get("loads in reset", 0) >= len(trials), figures
     # With a source at least three times as fast, a word loaded in reset reaches the
