@@ -112,6 +112,63 @@ shared widths are in the package ``reg_port_pkg`` (``RegDataWidth`` = 8,
 ``RegAddrWidthMin`` = 4, ``RegAddrWidthMax`` = 6). The checker
 ``reg_port_checker`` asserts the protocol rules above at each companion top.
 
+Reset conditioning
+==================
+
+Every flop of a block has a synchronous reset, taken from the conditioned
+reset of its clock domain. ``reset_sync`` conditions a reset pin: the pin
+clears a release flop at once, and the reset itself is a second flop, of the
+domain's clock, with no reset of its own::
+
+   rst_n --[clear]--> release_meta --> not --> rst_q --> rst
+                      (D = 1, clk)             (clk)
+
+   ASSERT_AT_ONCE = 1:  rst = rst_q or not release_meta
+
+Timing, with E1 the first rising edge of the domain's clock after the pin
+falls and R1 the first after it rises:
+
+==================================  ===================================================
+pin                                 ``rst``
+==================================  ===================================================
+``rst_n`` falls                     1 from E1 (from E2 if E1's setup and hold window
+                                    catches the fall); the domain's flops take the reset
+                                    at E2 (E3) and at every edge until the release
+``rst_n`` rises                     0 from R2 (R3 if R1's window catches the rise); R3
+                                    (R4) is the domain's first edge out of reset
+a low pulse of any width            ``rst`` = 1 at one edge at least
+==================================  ===================================================
+
+Why the reset is a flop: a synchronous reset is a term of the next state of
+every flop of its domain. A reset that asserted between two edges, without a
+clock, would be an untimed input to all of them, and a fall inside the setup
+and hold window of an edge could reach the flops of one register group at
+that edge and at the next. Inside the domain that would do no harm, as the
+whole domain is reset at the next edge; but a consumer on another reset, or
+on none, would take the mixed group in the clock between: a program-memory
+write with part of its address reset, a target write with part of its data
+reset, a CAUSE copied half reset. As a flop, the reset changes only at an
+edge of its clock, on timed paths, so every flop of a domain takes it at the
+same edge: a register group is reset whole, and a consumer beyond the
+domain takes it as it was before that edge or as the reset left it, never a
+mix. Where the fall comes inside E1's window, ``rst_q`` can go metastable;
+it has a whole clock to resolve before any flop samples it at E2, as the
+second stage of a synchronizer has. The release is timed the same way, as
+it always is in a reset synchronizer.
+
+``ASSERT_AT_ONCE`` = 1 (default 0) adds the release flop's clear to the
+output: the reset also asserts at once, without a clock, and releases with
+``rst_q``. It is for a user that must see a reset no later than any other
+``reset_sync`` of the same pin does, and which takes it as an asynchronous
+input: no flop at all (the safe-state driver's output gates, which force the
+safe values before any clock edge, `Safe-state output driver`_), or a single
+flop whose users allow it a clock to resolve (the lockstep comparator's flag
+of the shadow's reset, `Lockstep comparator`_).
+
+Two ``reset_sync``\ s of one pin in one clock domain may take a fall inside
+an edge's window one edge apart; each of their domains is still reset whole,
+and no register group spans two of them.
+
 Clock-domain crossings
 ======================
 
@@ -122,8 +179,9 @@ and writes none of its own.
 wrapper                use
 =====================  ================================================================
 ``sync_2ff``           a level (1 or more independent bits) into a clock domain
-``reset_sync``         an asynchronous reset, asserted at once, released after two
-                       clocks of the domain
+``reset_sync``         an asynchronous reset pin into the domain's synchronous reset, a
+                       flop of the domain's clock: asserted at the 1st edge after the pin
+                       falls, released at the 2nd after it rises (`Reset conditioning`_)
 ``cdc_handshake``      a word from one domain to another with a four-phase
                        request/acknowledge handshake, each direction through a
                        ``sync_2ff``
@@ -171,36 +229,31 @@ cdc_handshake
   acts at the fourth (fifth). ``src_busy`` lasts at most 6 destination + 5
   source clock periods (8 + 7 with metastability at each of the four
   synchronizer stages).
-* Reset: ``src_rst`` and ``dst_rst`` each come from a ``reset_sync`` (asserted
-  at once, released at the 2nd edge of its clock after the pin rises), both
-  driven by one pin term, so that a block resets both sides whenever either
+* Reset: ``src_rst`` and ``dst_rst`` each come from a ``reset_sync`` (a flop
+  of its side's clock: asserted at the 1st edge after the pin falls,
+  released at the 2nd after it rises, `Reset conditioning`_), both driven
+  by one pin term, so that a block resets both sides whenever either
   domain is reset (see the watchdog's reset table). No minimum reset width
   and no order of the two releases is needed:
 
   - while ``src_rst`` is 1 the destination's synchronizer sees no request,
     and while ``dst_rst`` is 1 the source's synchronizer sees no
-    acknowledge, from the moment the reset asserts, before any clock edge.
-    These two gates feed only a ``sync_2ff``, whose first stage is the one
-    flop made to take an asynchronous input;
+    acknowledge, from the moment the reset asserts, one edge before the
+    side's own flops take it. These two gates feed only a ``sync_2ff``,
+    whose first stage is the one flop made to take an asynchronous input;
   - no destination edge at which ``dst_rst`` is 1 takes a delivery
     (``valid_q`` loads 0 there);
   - the reset reaches no output combinationally: ``dst_valid``, ``dst_data``
     and ``src_busy`` are flop outputs and change only at their clock's
-    edges. A reset that asserts between two destination edges so cannot
-    change what a user that it does not reach takes at the next edge: a
-    ``dst_valid`` = 1 set before the reset asserted is taken whole there,
-    and a user that the reset reaches is cleared at that edge anyway.
-    Where the assertion falls within the setup and hold window of an edge,
-    the flops that the reset clears (``valid_q``, ``ack_q``, the
-    synchronizers) can be caught. Of these a user reads only ``valid_q``,
-    which has a whole destination clock to resolve first; a ``word_q`` load
-    that the others may still enable at the next edge comes after the user
-    has taken ``dst_valid`` there;
+    edges, and ``dst_rst`` is itself a flop of ``dst_clk``, so the
+    destination's flops take it at one edge: a ``dst_valid`` = 1 set before
+    that edge is taken whole there by a user that the reset does not reach,
+    and a user that the reset reaches is cleared at that edge anyway;
   - ``req_q``, ``ack_q``, ``valid_q`` and each ``sync_2ff`` clear at their
     own clock's edges in reset, so each half is flushed before its side
     leaves reset;
   - ``data_q`` and ``word_q`` have no reset, and no reset is a term of
-    their loads, so an asserting reset cannot split either word: ``data_q``
+    their loads, so no reset can split either word: ``data_q``
     loads whenever ``src_valid`` = 1 and ``src_busy`` = 0, in reset too,
     so never under a request in flight (a destination that may still hold
     an older request is in reset by the same pin term, and takes nothing to
@@ -233,26 +286,12 @@ Known issues
   instant of a clock edge and has no metastability, so a take at the 4th
   destination edge (a delivery at the 5th) is never exercised. No zero-delay
   simulation, nor the proof (``formal/lib``, whose flops take the value of
-  the step before their edge), can show a flop caught by a reset asserted in
-  its setup and hold window: that no reset is a term of the word registers'
-  loads is checked as the rule it implies (``data_q`` takes ``src_data`` at
-  every load, in reset too), not as its timing effect. The proof has
-  arbitrary edge orders but proves safety only.
-* Every flop has a synchronous reset, and each ``reset_sync`` asserts its
-  reset asynchronously, without a clock. A reset that asserts inside the
-  setup and hold window of a clock edge can so reach the flops of one
-  register group at that edge and at the next one; for that clock the group
-  holds a mix of reset and running values. No flop that a reset does not
-  reach takes a next state that depends combinationally on it (the
-  handshake's outputs, the lockstep enable and the scrubber's select are
-  flop outputs for that reason), but such a mixed group is taken by a
-  consumer on another reset, one clock later, wherever one exists. The
-  places found by an RTL review: the watchdog's clk copy of the trip and
-  CAUSE (`Windowed watchdog`_ known issues), a bridge command to a target on another
-  reset (`MMIO bridge`_ known issues), and the sequencer's PROG_WRITE burst
-  into the program memory (the verification plan's known issues). No
-  simulation shows them (zero delay, no metastability), and they are not
-  mended.
+  the step before their edge), shows a flop caught in its setup and hold
+  window by itself: the reset-window benches of the verification plan model
+  that window for the three consumers named there; elsewhere the rule it
+  rests on is checked instead (each ``reset_sync`` output changes only at an
+  edge of its clock; ``data_q`` takes ``src_data`` at every load, in reset
+  too). The proof has arbitrary edge orders but proves safety only.
 * Each companion file list names the ``rtl/lib`` files its block uses, so
   that the block builds alone. A bench that compiles a companion list
   together with the sequencer's lists reads ``sync_2ff`` and ``reset_sync``

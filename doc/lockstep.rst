@@ -17,16 +17,15 @@ lockstep_cmp
 
 ::
 
-                 master_rst_n  shadow_rst_n  rst_n
-                      |             |          |
-                 reset_sync    reset_sync  reset_sync
-                      |             |          |
-                      +------> enable <--------+
+                 master_rst_n  shadow_rst_n       rst_n
+                      |             |               |
+                 reset_sync    reset_sync       reset_sync
+                      |        (at once)            |
+                      +------> enable <-------------+
                                   |
    master_data --> delay line --> master_q --+--> force 0 --\
-                   (DELAY + 1 clocks)        |               XOR --> OR per group --> mismatch[g]
-   shadow_data --> register ----> shadow_q --+--> force 1 --/            |       (gated by enable)
-                   (1 clock)
+                   (DELAY clocks)            |               XOR --> OR per group --> mismatch[g]
+   shadow_data ------------------------------+--> force 1 --/            |       (gated by enable)
                                              ^                           |
                             inject mask -----+   self-test <-------------+--> ERROR, SYNDROME
                                                  (group g, bit b)               lockstep_error
@@ -75,13 +74,17 @@ port                width            domain      meaning
 ==================  ===============  ==========  ============================================
 
 ``lockstep_error`` and ``selftest_error`` are flop outputs. ``master_data`` and
-``shadow_data`` are synchronous to ``clk`` and both registered on entry:
-``master_data`` through the delay line (``DELAY`` + 1 clocks), ``shadow_data``
-through one register. The compare logic and the enable so see flop outputs
-only.
-Each of the three resets passes its own ``reset_sync``: the comparator's view
-of a side's reset is the side's own conditioned reset when the side conditions
-the same pin with the same wrapper, as ``overseer_seq_top`` does.
+``shadow_data`` are synchronous to ``clk``: ``master_data`` passes the delay
+line (``DELAY`` clocks), and ``shadow_data`` is compared in its own clock.
+Each of the three resets passes its own ``reset_sync``. The comparator's and
+the master's are plain ones (`Reset conditioning`_ in Companion blocks), so
+the comparator's view of the master's reset is the master's own conditioned
+reset when the master conditions the same pin with the same wrapper, as
+``overseer_seq_top`` does. The copy of the shadow's reset asserts at once
+(``ASSERT_AT_ONCE`` = 1) and releases with the shadow's own. A side's outputs
+must change only at ``clk`` edges, and a side's reset must reach its flops no
+earlier than a plain ``reset_sync`` of its pin does (at the 2nd edge after the
+fall at the earliest), as the sequencer's do.
 
 Registers
 ---------
@@ -129,28 +132,31 @@ Enable
 The comparison is enabled in clock c (COMPARING = 1) exactly when
 
 * the comparator's conditioned reset and the master's conditioned reset were
-  both 0 at each of the edges that end the clocks c - ``DELAY`` - 1 .. c - 1,
+  both 0 at each of the edges that end the clocks c - ``DELAY`` .. c - 1,
   and
-* the shadow's conditioned reset was 0 at the edge that ends clock c - 1.
+* the copy of the shadow's reset was 0 at the edge that ends clock c - 1.
 
-A conditioned reset that asserts inside a clock is 1 at the edge that ends
-it. COMPARING is a function of two flops, with no reset term after them: a
+COMPARING is a function of two flops, with no reset term after them: a
 saturating counter of the edges since the master's (and the comparator's)
 reset, and a flag of the shadow's. So it changes only at ``clk`` edges, and a
-side's reset that asserts between two edges cannot change the next state of
-ERROR, SYNDROME or the self-test, which that reset does not reach. The first
+side's reset cannot change the next state of ERROR, SYNDROME or the
+self-test, which that reset does not reach, between two edges. The first
 compared clock after the master's reset is the first clock in which the delay
 line holds only master outputs from after that reset; after the shadow's
-reset it is the first clock in which the shadow register holds a shadow
-output from after it (the shadow's second clock out of reset). When either
-side enters reset, the clock in which its reset asserts is still compared,
-with both operands from before the reset, and COMPARING falls at the edge
-that ends it. A side's own ``reset_sync`` and the comparator's copy of it
-may take a fall inside the setup and hold window of an edge one edge apart;
-the side's first outputs in reset then reach the operands, through the
-registers on entry, only in a clock in which COMPARING is already 0, so a
-reset is never compared as a mismatch. A side's outputs must change only at
-``clk`` edges, as the sequencer's do.
+reset it is the first clock after the shadow's first edge out of reset.
+
+When a side enters reset, COMPARING falls at the edge at which the copy of
+that side's reset is first 1: for the shadow the 1st edge after its pin
+falls (the 2nd if that edge's setup and hold window catches the fall), for
+the master the 2nd (3rd). The clocks before it are still compared, with both
+operands from before the reset. The shadow's first outputs in reset come in
+the clock after the 2nd edge after the fall at the earliest, and the
+master's reach ``master_q`` ``DELAY`` clocks after they appear, so a side's
+reset reaches the compare only once COMPARING is 0, even where two
+``reset_sync``\ s of one pin take a fall one edge apart: a reset is never
+compared as a mismatch. The shadow's flag takes the copy's reset as an
+asynchronous input and has a clock to resolve before ERROR, SYNDROME and the
+self-test read it.
 
 A reset that reaches one side only is not a mismatch while that side is in
 reset; once comparison resumes, the sides' different states are.
@@ -159,10 +165,9 @@ Compare and error latch
 -----------------------
 
 In each clock the comparator forms, from ``master_q`` (``master_data`` of
-``DELAY`` + 1 clocks earlier) and ``shadow_q`` (``shadow_data`` of the clock
-before):
+``DELAY`` clocks earlier) and ``shadow_data`` of the same clock:
 
-* ``mismatch[g]`` = COMPARING and (``master_q`` /= ``shadow_q`` on any bit
+* ``mismatch[g]`` = COMPARING and (``master_q`` /= ``shadow_data`` on any bit
   of group g, after the self-test's injection below);
 * the *real* mismatch: ``mismatch`` without the group being injected into by
   a self-test in this clock (all groups when no self-test runs).
@@ -178,11 +183,11 @@ Latency, in clocks, from a difference on a side's output to ``lockstep_error``:
 ===========================================  ===================================
 difference                                   ``lockstep_error`` = 1 from
 ===========================================  ===================================
-``shadow_data`` differs in clock c           clock c + 2
-``master_data`` differs in clock c           clock c + ``DELAY`` + 2
+``shadow_data`` differs in clock c           clock c + 1
+``master_data`` differs in clock c           clock c + ``DELAY`` + 1
 ===========================================  ===================================
 
-(with COMPARING = 1 in the compared clock, c + 1 or c + ``DELAY`` + 1). A
+(with COMPARING = 1 in the compared clock, c or c + ``DELAY``). A
 difference lasting one clock is enough.
 
 Self-test
@@ -260,11 +265,10 @@ Reset
 -----
 
 ``rst_n`` clears ERROR, SYNDROME, the self-test (ST_BUSY = 0) and every ST_*
-register, and the enable counter. The delay line and the shadow register are
-a data pipeline and are not reset; the enable rule never compares their
-contents from before a reset.
-``master_rst_n`` and ``shadow_rst_n`` affect only COMPARING, from the edge
-that ends the clock in which they assert; a side reset during a self-test
+register, and the enable counter. The delay line is a data pipeline and is
+not reset; the enable rule never compares its contents from before a reset.
+``master_rst_n`` and ``shadow_rst_n`` affect only COMPARING, from the edge at
+which their copies are first 1 (`Enable`_); a side reset during a self-test
 abandons it (ST_ABORT).
 
 overseer_seq_lockstep
@@ -333,9 +337,11 @@ in the pair, and both copies take the synchronized value:
 =======================  ==================================  ==========================================
 input                    master gets                         shadow gets
 =======================  ==================================  ==========================================
-``rst_n``                ``pair_rst_n`` = the pair's          low with ``pair_rst_n``; high once
-                         ``reset_sync`` output (asserted at   ``pair_rst_n`` has been high for ``DELAY``
-                         once, released at the 2nd edge)      clocks (below)
+``rst_n``                ``pair_rst_n`` = the pair's         low with ``pair_rst_n``; high once
+                         ``reset_sync`` output (a flop:      ``pair_rst_n`` has been high for ``DELAY``
+                         asserted at the 1st edge after      clocks (below)
+                         the fall, released at the 2nd
+                         after the rise)
 ``uart_rxd``,            the pair's ``sync_2ff`` output       the same, through ``DELAY`` delay registers
 ``irq``, ``boot_halt``   (reset values 1, 0, 1, reset by
                          ``pair_rst_n``)
@@ -355,8 +361,8 @@ input                    master gets                         shadow gets
   shadow ``DELAY`` clocks later, as by the master.
 * Reset: the shadow's reset input is ``pair_rst_n`` AND the last stage of a
   ``DELAY``-stage shift register that shifts in 1 and is cleared by the
-  pair's reset. So it asserts together with the master's (asynchronously,
-  with the pin), and releases exactly ``DELAY`` clocks after the master's: in
+  pair's reset. So it asserts together with the master's (at the edge at
+  which the pair's ``reset_sync`` asserts), and releases exactly ``DELAY`` clocks after the master's: in
   clock c it is high exactly when ``pair_rst_n`` is high in clock c and was
   high in each of the clocks c - ``DELAY`` .. c - 1. The release is what
   must be delayed: the copies' states are constant in reset, so a shadow
@@ -371,9 +377,11 @@ input                    master gets                         shadow gets
   than that after every pair reset.
 
 The comparator gets ``rst_n`` = ``pair_rst_n``, ``master_rst_n`` =
-``pair_rst_n`` and ``shadow_rst_n`` = the shadow's reset input, so its three
-conditioned resets equal the comparator's own, the master's and the shadow's
-internal resets clock for clock.
+``pair_rst_n`` and ``shadow_rst_n`` = the shadow's reset input. Its own and
+its master copy so equal the comparator's and the master's internal resets
+clock for clock; its copy of the shadow's reset asserts one edge before the
+shadow's internal reset (just after the edge at which the shadow's reset
+input falls) and releases with it.
 
 Timing after the pin reset, counting the first rising edge of ``clk`` after
 ``rst_n`` rises as edge 1 (no metastability):
@@ -440,11 +448,10 @@ Checkers and formal
 ``lockstep_cmp_checker`` (bound to ``lockstep_cmp``) and
 ``reg_port_checker`` assert, among others:
 
-* the operands are registered on entry: ``master_q`` is ``master_data`` of
-  ``DELAY`` + 1 clocks earlier and ``shadow_q`` is ``shadow_data`` of the
-  clock before (with the next bullet: ``lockstep_error`` from clock c + 2
-  after a shadow difference in clock c, from c + ``DELAY`` + 2 after a
-  master difference);
+* the operands: ``master_q`` is ``master_data`` of ``DELAY`` clocks
+  earlier, and ``shadow_data`` is compared in its own clock (with the next
+  bullet: ``lockstep_error`` from clock c + 1 after a shadow difference in
+  clock c, from c + ``DELAY`` + 1 after a master difference);
 * ERROR rises exactly when the real mismatch of the previous clock is not 0,
   SYNDROME takes it then, and neither changes afterwards until ``rst_n``;
 * COMPARING follows the enable rule above;
@@ -461,7 +468,7 @@ Checkers and formal
 clock, the shadow's inputs equal the master's inputs of that clock, and that
 the shadow's reset input follows the rule above.
 
-SymbiYosys proves on ``lockstep_cmp`` with its delay line and shadow register
+SymbiYosys proves on ``lockstep_cmp`` with its delay line
 (``formal/lockstep``, k-induction, complete), for two configurations (groups
 of 3, 1 and 4 bits with ``DELAY`` = 5; the pair's five groups with ``DELAY``
 = 2). The harness asserts every reset in the first clock and leaves the
