@@ -300,9 +300,12 @@ Reset
 
 ``rst_n`` (through ``reset_sync``) clears every register and counter to the
 reset values above: every pair disabled in WAIT_DEMAND, every output 0, LOCK
-0. A reset in operation drops every ``pair_release`` at the first rising edge
-of ``clk`` after ``rst_n`` falls: the ``reset_sync`` output rises at once and
-the flops take their synchronous reset at that edge.
+0. A reset in operation drops every ``pair_release`` at the 2nd rising edge
+of ``clk`` after ``rst_n`` falls (the 3rd if the setup and hold window of the
+1st catches the fall): the ``reset_sync`` output rises at the 1st edge (the
+2nd), and every flop takes its synchronous reset at the next edge. Up to that
+edge the block runs on. The reset is released at the 2nd rising edge after
+``rst_n`` rises.
 
 Known issues
 ============

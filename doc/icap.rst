@@ -485,9 +485,11 @@ its capture polled).
 Reset
 =====
 
-``rst_n`` low asserts the internal reset at once; every flop takes its reset
-value at the next ``clk`` edge, so ``irq`` and ``event_irq`` are 0 from the
-first edge after ``rst_n`` falls. The internal reset is released at the
+``rst_n`` low asserts the internal reset at the 1st ``clk`` edge after the
+fall (the 2nd if the setup and hold window of the 1st catches the fall);
+every flop takes its reset value at the next edge, so ``irq`` and
+``event_irq`` are 0 from the 2nd edge after ``rst_n`` falls (the 3rd). Up to
+that edge the block runs on. The internal reset is released at the
 second ``clk`` edge after ``rst_n`` rises; the first clock after that edge
 is the first tick clock, with TIME = 0.
 

@@ -183,9 +183,16 @@ start clock to IDLE, plus 2 clocks per retry.
 Reset
 =====
 
-``rst_n`` returns the bridge to IDLE with no strobe and clears OVERRUN. A
-command in progress is abandoned: its target access may or may not have
-happened, and no status is written.
+``rst_n`` returns the bridge to IDLE with no strobe and clears OVERRUN. The
+reset asserts at the 1st ``clk`` edge after ``rst_n`` falls (the 2nd if the
+setup and hold window of the 1st catches the fall), and every flop takes it
+at the next edge, all at one edge; up to that edge the bridge runs on. The
+command, address and data registers are so reset together with the state:
+a target access or field write goes out with a command's whole address and
+data, never a partly reset one, also to a target that is not reset with the
+bridge. A command in progress is abandoned: its target access may or may not
+have happened, and no status is written. The reset is released at the 2nd
+``clk`` edge after ``rst_n`` rises.
 
 Use from a sequencer program
 ============================
@@ -236,14 +243,6 @@ Known issues
 
 * Address bits above a target's register-port width are not checked; a
   program that sets them reaches an alias of a register.
-* A fall of the bridge's ``rst_n`` inside the setup and hold window of the
-  ``clk`` edge that takes a command can reset part of the command, address
-  and data registers at that edge and not the state: one ``tgt_write`` (or
-  field write) can then go out with a partly reset address or data. It
-  matters only for a target that is not reset with the bridge; a target on
-  the same ``rst_n`` is reset at the next edge. This is the asynchronous
-  assertion of a synchronous reset (see `Companion blocks`_, Known issues),
-  found by an RTL review; no simulation shows it.
 * A status write that loses ``RETRY_LIMIT`` + 1 times leaves no DONE in CMD;
   the program finds out only by a time-out (``status_lost`` is a pin, not a
   register).

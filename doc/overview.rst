@@ -117,15 +117,32 @@ Reset and clocking
 
 ::
 
-   rst_n  ~~~~\________________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-   clk    _/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_
-   rst    ____/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\_______________
-              ^ asserts at once                   ^ falls at the 2nd rising
-                (no clock needed)                   edge after rst_n rises
+   rst_n  ~~~\___________________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   clk    _/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\
+   rst    _____/~~~~~~~~~~~~~~~~~~~~~~~\______________________________
+               ^   ^ every flop takes  ^ falls at the 2nd rising
+               |     the reset here      edge after rst_n rises
+               rises at the 1st rising edge
+               after rst_n falls
 
-* ``reset_sync`` asserts ``rst`` asynchronously and releases it
-  synchronously at the second rising edge of ``clk`` after ``rst_n`` rises.
-  It is the only asynchronous reset in the design.
+* ``reset_sync`` conditions ``rst_n`` into ``rst``, a flop of ``clk``:
+  ``rst`` asserts and releases only at rising edges of ``clk``.
+
+  - Assertion: ``rst`` = 1 from the 1st rising edge after ``rst_n`` falls
+    (the 2nd if the setup and hold window of the 1st catches the fall, so
+    that ``rst`` has a whole clock to resolve before any flop samples it).
+    Every other flop so takes its reset at the 2nd rising edge after the
+    fall (the 3rd), all at one edge, on a timed path: a register group is
+    reset whole.
+  - Release: ``rst`` = 0 from the 2nd rising edge after ``rst_n`` rises (the
+    3rd after a metastable first stage).
+  - A pulse of ``rst_n`` of any width gives at least one reset edge: the
+    release flop inside ``reset_sync`` is cleared by the pin at once and
+    holds the pulse until the next edge after the pin rises.
+
+  That release flop's clear is the only asynchronous reset in the design
+  (the safe-state driver's ``async_pulse_catch`` has an asynchronous set,
+  `Companion blocks`_).
 * Every other flop resets synchronously on ``rst`` (active high). All control
   state is reset; no flop relies on an initial value.
 * Not reset: the data RAM words. After every block reset the hardware
@@ -133,7 +150,8 @@ Reset and clocking
   reset`_); the stack entries are reset with the other registers.
 * No other clock, no gated clock, no latch.
 
-State of the outputs during and right after reset:
+State of the outputs from the edge at which every flop takes the reset until
+after the release:
 
 =================================  ==========================================
 output                             value

@@ -137,12 +137,11 @@ reset)::
 BUSY_RUN is 1 while the pass state is RUN (`Passes`_). FIRST_OK is a flop
 loaded at every edge with (T = Q3 and SELECT): it is 1 in the second clock
 of a read whose first clock had SELECT = 1, and 0 in every other clock.
-The block's reset is not a term: it clears T and FIRST_OK at the first
-``clk`` edge in reset, so WANT and SELECT are 0 from that edge on, and the
-shim is transparent for the rest of its reset (see Reset below). SELECT is so a
-function of flops and of the sequencer's outputs only, and an asynchronous
-assertion of the reset cannot change ``mem_addr`` or ``mem_re`` between two
-edges.
+The block's reset is not a term: it clears T and FIRST_OK at the edge at
+which every flop takes the reset, so WANT and SELECT are 0 from that edge
+on, and the shim is transparent for the rest of its reset (see Reset below).
+SELECT is so a function of flops and of the sequencer's outputs only, and a
+fall of ``rst_n`` cannot change ``mem_addr`` or ``mem_re`` between two edges.
 
 The sequencer always wins: SELECT falls in the same clock, combinationally,
 when ``rom_re`` or ``rom_we`` is 1, in the clock after ``rom_re``, and
@@ -616,14 +615,15 @@ END is a one-word pass. Every 11-bit value is a word address of the
 Reset
 =====
 
-``rst_n`` low asserts the internal reset at once, and every flop takes its
-reset value at the next ``clk`` edge, so SELECT (the shim is then a wire and
-a multiplexer set to the sequencer), ``crc_error`` and ``pass_done`` are 0
-from the first edge after ``rst_n`` falls. Up to that edge the memory pins
-keep what the select rule gave them: a stolen read in the clock in which
-``rst_n`` falls still reads at the end of that clock, and its word is not
-taken. The
-internal reset is released at the second ``clk`` edge after ``rst_n`` rises.
+``rst_n`` low asserts the internal reset at the 1st ``clk`` edge after the
+fall (the 2nd if the setup and hold window of the 1st catches the fall), and
+every flop takes its reset value at the next edge, so SELECT (the shim is
+then a wire and a multiplexer set to the sequencer), ``crc_error`` and
+``pass_done`` are 0 from the 2nd edge after ``rst_n`` falls (the 3rd). Up to
+that edge the block runs on, and the memory pins follow the select rule in
+every clock: a stolen read with a clock before that edge reads in that
+clock, and a word that it samples is lost with the pass. The internal reset
+is released at the second ``clk`` edge after ``rst_n`` rises.
 
 Reset values: the register table above; CONT, LEARN, SELFTEST, LOCK,
 DONE, MODIFIED and ERROR 0; RESULT and PASS_COUNT 0 with their latches; S =

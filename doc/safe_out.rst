@@ -29,11 +29,12 @@ contactor loads are reachable. Named constants are in the package
    fault_in[] --2ff-->|                      |                                                  |
    safe_req_n --catch>|                      v                                                  |
         |             | safe_out_gate: one AND or OR per output ------------------------------->|--> out_drive[]
-        +------------>|   force_safe = NOT safe_req_n OR rst                                    |
+        +------------>|   force_safe = NOT safe_req_n OR gate_rst                               |
                       +-------------------------------------------------------------------------+
 
    2ff = sync_2ff; catch = async_pulse_catch (a capture flop set by the pin, then a
-   sync_2ff); rst = the block's reset from its reset_sync
+   sync_2ff); rst = the block's reset from its reset_sync; gate_rst = the gates' reset from
+   a second reset_sync of rst_n with ASSERT_AT_ONCE = 1
 
 Parameters
 ==========
@@ -59,7 +60,8 @@ Ports
 port                 width             timing    meaning
 ===================  ================  ========  ===================================================
 ``clk``              1                 clk       register-port and block clock
-``rst_n``            1                 async     reset, active low, through a ``reset_sync``
+``rst_n``            1                 async     reset, active low, through two ``reset_sync`` instances
+                                                 (one for the flops, one for the gates; see Reset)
 ``reg_addr``         5                 clk       register port (`Register port`_)
 ``reg_wdata``        8                 clk
 ``reg_write``        1                 clk
@@ -500,10 +502,21 @@ source that pulses uses ``safe_req_n`` instead.
 Reset
 =====
 
-``rst_n`` low asserts the block's reset at once (``reset_sync``); the reset
-also forces ``out_drive`` to ``SAFE_VALUE`` through the gates, before any
-clock edge. Every flop takes its reset at the first clock edge in reset, and
-the reset is released at the 2nd clock edge after ``rst_n`` rises. After
+``rst_n`` reaches the block through two ``reset_sync`` instances:
+
+* the block's reset ``rst`` (``ASSERT_AT_ONCE`` = 0) asserts at the 1st clock
+  edge after ``rst_n`` falls (the 2nd if the setup and hold window of the 1st
+  catches the fall), and every flop takes its reset at the next edge: the 2nd
+  edge after the fall (the 3rd). Up to that edge the flops run on;
+* the gates' reset ``gate_rst`` (``ASSERT_AT_ONCE`` = 1) asserts at once,
+  without a clock, and forces ``out_drive`` to ``SAFE_VALUE`` through the
+  gates (`Asynchronous safe path`_) before any clock edge.
+
+Each is released at the 2nd clock edge after ``rst_n`` rises (the 3rd
+after a metastable first stage), so the two may release one clock apart;
+``out_q`` is ``SAFE_VALUE`` from the edge at which the flops take the reset
+until a COMMAND write after the unlock, so the outputs are safe either way.
+After
 reset: the safe state, CAUSE = 0x20 (RESET), FAULT_CAUSE = 0, ``out_q`` =
 ``command`` = ``SAFE_VALUE``, ARMED = 0, RB_FAULT = TP_FAULT = 0,
 configuration at its reset values (PRESCALE = 0), settle timer 0 with its
@@ -561,7 +574,7 @@ one from the shared ``force_safe`` or ``drive_enable`` net:
 
    safe_req_n --------------+------\
                             | AND   )---+-------------------------------> drive_enable
-   rst (reset_sync) --[>o]--+------/    |
+   gate_rst ----------[>o]--+------/    |
                                         +--[>o]-------------------------> force_safe
 
    SAFE_VALUE[i] = 0:                      SAFE_VALUE[i] = 1:
@@ -569,7 +582,7 @@ one from the shared ``force_safe`` or ``drive_enable`` net:
                    | AND   )--- out_drive[i]               | OR    )--- out_drive[i]
    drive_enable ---+------/                force_safe -----+------/
 
-``drive_enable`` = ``safe_req_n`` AND NOT ``rst``; ``force_safe`` = NOT
+``drive_enable`` = ``safe_req_n`` AND NOT ``gate_rst``; ``force_safe`` = NOT
 ``drive_enable``. While ``force_safe`` = 1 each output shows its safe value whatever ``out_q`` does:
 0 is the controlling value of the AND, 1 that of the OR.
 
@@ -620,8 +633,10 @@ delay, the time from the pin to safe outputs. A layout constrains it as:
   asynchronous set, and the input path should keep the pulse width above
   `Minimum pulse width`_;
 * ``out_drive`` keeps its ordinary ``set_output_delay``: the paths from
-  ``out_q`` and from the ``reset_sync`` flop (``rst``) to ``out_drive`` are
-  clocked paths and are timed as such.
+  ``out_q`` and from the gates' ``reset_sync`` output flop to ``out_drive``
+  are clocked paths and are timed as such. ``rst_n`` also reaches
+  ``out_drive`` without a clock, through the asynchronous clear of that
+  ``reset_sync``'s release flop and the OR that makes ``gate_rst``.
 
 Timing summary
 ==============
@@ -649,8 +664,8 @@ rise
                                                     2nd edge
 settle time                                         S x N clocks after a change of ``out_q``
 second unlock byte in clock c (accepted)            SAFE = 0 from the edge ending c
-``rst_n`` falls                                     ``out_drive`` = ``SAFE_VALUE`` at once; flops
-                                                    reset at the next edge
+``rst_n`` falls                                     ``out_drive`` = ``SAFE_VALUE`` at once (through
+                                                    ``gate_rst``); flops reset at the 2nd edge (3rd)
 ``rst_n`` rises                                     reset released at the 2nd edge
 ==================================================  ==============================================
 
@@ -728,7 +743,7 @@ trip forces the safe state.
 Known issues
 ============
 
-* A ``safe_req_n`` or ``rst`` change at the same instant as an ``out_q``
+* A ``safe_req_n`` or ``gate_rst`` change at the same instant as an ``out_q``
   change can let the output show the old unsafe value for at most the skew
   between the two gate inputs; a change of one input at a time is
   glitch-free.

@@ -1386,15 +1386,6 @@ today that file lists none.
        28 s) and the 2-CPU run (26 min 31 s) were
      - the lockstep pair's gate-level test (one Icarus process) ran beside
        the 8-CPU run
-   * - a fall of ``rst_n`` inside the setup and hold window of a ``clk`` edge
-       during a PROG_WRITE burst can reset part of the host's program-memory
-       address and data registers at that edge and leave the write strobe
-       for one more clock: the memory then writes one word at a partly reset
-       address, with partly reset data
-     - every flop has a synchronous reset and ``reset_sync`` asserts
-       asynchronously, so one register group can take the reset at two
-       edges (`Companion blocks`_, Known issues); found by an RTL review, not
-       shown by a simulation (zero delay, no metastability), not mended
    * - the companion blocks' gate-level tests ran on their layouts'
        synthesized netlists (``1_2_yosys.v``), not on the routed ones
      - as for the sequencer: function from X at gate level, timing signed off

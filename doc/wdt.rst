@@ -430,8 +430,10 @@ status snapshot     wdt -> clk    cdc_handshake    free running: outside resets,
                                                    show is the watchdog state of an edge at most
                                                    10 ``clk`` + 6 ``wdt_clk`` periods earlier;
                                                    ``trip`` and CAUSE follow one ``clk`` later
-resets              pins          reset_sync       asserted at once, released at the 2nd edge of the
-                                                   domain's clock after the pin rises
+resets              pins          reset_sync       asserted at the 1st edge of the domain's clock after
+                                                   the pin falls (2nd), taken by every flop at the
+                                                   next edge; released at the 2nd edge after the pin
+                                                   rises (3rd)
 ==================  ============  ===============  =================================================
 
 Start and service events carry the configuration registers. The snapshot
@@ -440,9 +442,10 @@ sampled at one ``wdt_clk`` edge. The figures without
 metastability are those a simulation shows. What a domain takes from a
 handshake changes only at that domain's clock edges (`cdc_handshake`_): the
 crossing takes a start or service at the 3rd ``wdt_clk`` edge and hands it
-to ``wdt_core`` from a flop, which acts on it at the next edge, so no reset
-that asserts between two ``wdt_clk`` edges can change what ``wdt_core``
-takes at the next one.
+to ``wdt_core`` from a flop, which acts on it at the next edge; a reset
+asserts only at an edge of its domain's clock (`Resets`_), so no fall of a
+reset pin between two ``wdt_clk`` edges can change what ``wdt_core`` takes
+at the next one.
 
 Resets
 ======
@@ -450,6 +453,15 @@ Resets
 Each domain has its own reset pin. The crossings have a third reset,
 asserted in both domains when either pin is low (each domain's copy through
 its own ``reset_sync``), so a reset of either side flushes every crossing.
+
+Each ``reset_sync`` asserts its reset at the 1st edge of its domain's clock
+after its pin term falls (the 2nd if the setup and hold window of the 1st
+catches the fall); every flop of that reset takes it at the next edge, all at
+one edge, and runs on up to it. It releases the reset at the 2nd edge after
+the pin term rises (the 3rd after a metastable first stage). A register
+group is so reset whole: the clk copy of TRIPPED and CAUSE takes the held
+snapshot from before or after the edge at which the crossings' reset
+clears it, never a partly reset one.
 
 ====================  ===========================================================
 reset                 clears
@@ -550,15 +562,6 @@ Known issues
   watchdog domain is kept until the next service).
 * A bad key followed by a reset of either domain within about three
   ``wdt_clk`` periods may be dropped (the crossing is flushed by the reset).
-* The clk copy of the trip and CAUSE is taken from the held snapshot one
-  clock after it loads, and the snapshot register is cleared by the
-  crossings' reset, which ``wdt_rst_n`` alone also asserts. A fall of
-  ``wdt_rst_n`` inside the setup and hold window of the ``clk`` edge that
-  loads the first tripped snapshot can reset part of that register at that
-  edge: TRIPPED can then be latched with CAUSE partly recorded, until
-  ``rst_n``. This is the asynchronous assertion of a synchronous reset (see
-  `Companion blocks`_, Known issues), found by an RTL review; no simulation
-  shows it.
 * STATUS.OPEN and COUNT may come from different snapshots when they are read
   in two accesses; COUNT_LO and COUNT_HI always come from one.
 * The clock monitor counts exactly only up to the countable limit (35.55 MHz
