@@ -44,7 +44,6 @@ module lockstep_cmp
   logic                   master_rst;
   logic                   shadow_rst;
   logic [TOTAL_WIDTH-1:0] master_q;
-  logic [TOTAL_WIDTH-1:0] shadow_q;
 
   reset_sync u_rst_sync (
       .clk        (clk),
@@ -58,7 +57,12 @@ module lockstep_cmp
       .rst        (master_rst)
   );
 
-  reset_sync u_shadow_rst_sync (
+  // Asserted at once: never later than the shadow's own reset_sync, which
+  // asserts at an edge, so the enable falls before a shadow output in reset
+  // reaches the compare.
+  reset_sync #(
+      .ASSERT_AT_ONCE(1'b1)
+  ) u_shadow_rst_sync (
       .clk        (clk),
       .rst_n_async(shadow_rst_n),
       .rst        (shadow_rst)
@@ -77,26 +81,15 @@ module lockstep_cmp
   assign port.read  = reg_read;
   assign reg_rdata  = port.rdata;
 
-  // Both sides are registered on entry, the master DELAY clocks longer: the
-  // compare and the enable then see flop outputs only, and a side's reset
-  // that its own reset_sync takes one edge apart from the comparator's copy
-  // reaches the operands only once the enable has fallen.
+  // The master is delayed by the shadow's lag; the shadow is compared in its
+  // own clock, so a difference on either side is latched at the next edge.
   lockstep_delay #(
       .WIDTH(TOTAL_WIDTH),
-      .DELAY(DELAY + 1)
+      .DELAY(DELAY)
   ) u_master_delay (
       .clk     (clk),
       .data_in (master_data),
       .data_out(master_q)
-  );
-
-  lockstep_delay #(
-      .WIDTH(TOTAL_WIDTH),
-      .DELAY(1)
-  ) u_shadow_delay (
-      .clk     (clk),
-      .data_in (shadow_data),
-      .data_out(shadow_q)
   );
 
   lockstep_compare #(
@@ -105,14 +98,14 @@ module lockstep_cmp
       .DELAY       (DELAY),
       .TOTAL_WIDTH (TOTAL_WIDTH)
   ) u_compare (
-      .clk       (clk),
-      .rst       (rst),
-      .master_rst(master_rst),
-      .shadow_rst(shadow_rst),
-      .master_q  (master_q),
-      .shadow_q  (shadow_q),
-      .inject    (inject_link),
-      .status    (status_link)
+      .clk        (clk),
+      .rst        (rst),
+      .master_rst (master_rst),
+      .shadow_rst (shadow_rst),
+      .master_q   (master_q),
+      .shadow_data(shadow_data),
+      .inject     (inject_link),
+      .status     (status_link)
   );
 
   lockstep_selftest #(

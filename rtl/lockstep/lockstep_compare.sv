@@ -13,13 +13,13 @@ module lockstep_compare
     input logic rst,  // comparator
     input logic master_rst,  // master side, conditioned
     input logic shadow_rst,  // shadow side, conditioned
-    input logic [TOTAL_WIDTH-1:0] master_q,  // master word, DELAY + 1 clocks old
-    input logic [TOTAL_WIDTH-1:0] shadow_q,  // shadow word, one clock old
+    input logic [TOTAL_WIDTH-1:0] master_q,  // master word, DELAY clocks old
+    input logic [TOTAL_WIDTH-1:0] shadow_data,  // shadow word of this clock
     lockstep_inject_if.compare inject,
     lockstep_status_if.compare status
 );
 
-  localparam int unsigned MasterLag = DELAY + 1;
+  localparam int unsigned MasterLag = DELAY;
   localparam int unsigned RunCountWidth = $clog2(MasterLag + 1);
 
   // Edges at which the comparator and the master have both been out of
@@ -43,8 +43,10 @@ module lockstep_compare
     end
   end
 
-  // The shadow was out of reset at the last edge, so shadow_q holds a word
-  // from after its reset.
+  // The copy of the shadow's reset was 0 at the last edge. It asserts at
+  // once, an edge before the shadow's own flops take the reset, so the flag
+  // falls before a shadow word in reset reaches the compare; a fall in an
+  // edge's window leaves the flag a clock to resolve before ERROR reads it.
   always_ff @(posedge clk) begin
     if (shadow_rst) begin
       shadow_run_q <= 1'b0;
@@ -60,7 +62,7 @@ module lockstep_compare
 
   // The injected bit is forced to 0 on the master side and 1 on the shadow
   // side, so the difference exists whatever the two sides output.
-  assign difference = (master_q & ~inject.mask) ^ (shadow_q | inject.mask);
+  assign difference = (master_q & ~inject.mask) ^ (shadow_data | inject.mask);
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     localparam int unsigned Offset = group_offset(GROUP_WIDTHS, g);

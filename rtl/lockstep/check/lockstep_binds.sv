@@ -23,7 +23,7 @@ bind lockstep_cmp lockstep_cmp_checker #(
     .master_data (master_data),
     .shadow_data (shadow_data),
     .master_q    (master_q),
-    .shadow_q    (shadow_q),
+    .shadow_q    (shadow_data),
     .master_rst  (master_rst),
     .shadow_rst  (shadow_rst),
     .comparing   (status_link.comparing),
