@@ -34,6 +34,7 @@ module overseer_safe_out
   end
 
   logic                    rst;
+  logic                    gate_rst;
   logic [     OUTPUTS-1:0] readback_sync;
   logic                    wdt_trip_sync;
   logic                    lockstep_sync;
@@ -46,6 +47,16 @@ module overseer_safe_out
       .clk        (clk),
       .rst_n_async(rst_n),
       .rst        (rst)
+  );
+
+  // The gates force the safe values in reset before any clock edge; they
+  // feed only the pins, so the reset may reach them without a clock.
+  reset_sync #(
+      .ASSERT_AT_ONCE(1'b1)
+  ) u_gate_rst_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst        (gate_rst)
   );
 
   // The readback resets to the safe values, which out_q holds in reset.
@@ -144,7 +155,7 @@ module overseer_safe_out
   ) u_gate (
       .out_q     (out_q),
       .safe_req_n(safe_req_n),
-      .rst       (rst),
+      .rst       (gate_rst),
       .out_drive (out_drive)
   );
 

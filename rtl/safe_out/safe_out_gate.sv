@@ -8,7 +8,7 @@ module safe_out_gate #(
 ) (
     input  logic [OUTPUTS-1:0] out_q,
     input  logic               safe_req_n,  // asynchronous pin, active low
-    input  logic               rst,         // the block's reset, from its reset_sync
+    input  logic               rst,         // the block's reset, asserted at once
     output logic [OUTPUTS-1:0] out_drive
 );
 
@@ -19,7 +19,7 @@ module safe_out_gate #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // drive_enable and force_safe are shared by all outputs; each comes from the
-  // pin and the reset flop through one gate.
+  // pin and the reset through one gate.
   assign drive_enable = safe_req_n & ~rst;
   assign force_safe   = ~drive_enable;
 
