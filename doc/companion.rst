@@ -161,9 +161,13 @@ output: the reset also asserts at once, without a clock, and releases with
 ``rst_q``. It is for a user that must see a reset no later than any other
 ``reset_sync`` of the same pin does, and which takes it as an asynchronous
 input: no flop at all (the safe-state driver's output gates, which force the
-safe values before any clock edge, `Safe-state output driver`_), or a single
+safe values before any clock edge, `Safe-state output driver`_), a single
 flop whose users allow it a clock to resolve (the lockstep comparator's flag
-of the shadow's reset, `Lockstep comparator`_).
+of the shadow's reset, `Lockstep comparator`_), or a ``cdc_handshake``,
+whose synchronizer-input gates must mask a side in reset from the moment
+its pin falls so that no request from before a reset is taken after it,
+and which hands its user one such flop with a word that no reset reaches
+(`cdc_handshake`_). A user's own registers take the plain copy.
 
 Two ``reset_sync``\ s of one pin in one clock domain may take a fall inside
 an edge's window one edge apart; each of their domains is still reset whole,
@@ -229,31 +233,39 @@ cdc_handshake
   acts at the fourth (fifth). ``src_busy`` lasts at most 6 destination + 5
   source clock periods (8 + 7 with metastability at each of the four
   synchronizer stages).
-* Reset: ``src_rst`` and ``dst_rst`` each come from a ``reset_sync`` (a flop
-  of its side's clock: asserted at the 1st edge after the pin falls,
-  released at the 2nd after it rises, `Reset conditioning`_), both driven
-  by one pin term, so that a block resets both sides whenever either
+* Reset: ``src_rst`` and ``dst_rst`` each come from a ``reset_sync`` with
+  ``ASSERT_AT_ONCE`` = 1 (asserted at once, released at the 2nd edge of its
+  clock after the pin rises, `Reset conditioning`_), both driven by one pin
+  term, so that a block resets both sides whenever either
   domain is reset (see the watchdog's reset table). No minimum reset width
   and no order of the two releases is needed:
 
   - while ``src_rst`` is 1 the destination's synchronizer sees no request,
     and while ``dst_rst`` is 1 the source's synchronizer sees no
-    acknowledge, from the moment the reset asserts, one edge before the
-    side's own flops take it. These two gates feed only a ``sync_2ff``,
-    whose first stage is the one flop made to take an asynchronous input;
+    acknowledge, from the moment the reset asserts, before any clock edge.
+    These two gates feed only a ``sync_2ff``, whose first stage is the one
+    flop made to take an asynchronous input;
   - no destination edge at which ``dst_rst`` is 1 takes a delivery
     (``valid_q`` loads 0 there);
   - the reset reaches no output combinationally: ``dst_valid``, ``dst_data``
     and ``src_busy`` are flop outputs and change only at their clock's
-    edges, and ``dst_rst`` is itself a flop of ``dst_clk``, so the
-    destination's flops take it at one edge: a ``dst_valid`` = 1 set before
-    that edge is taken whole there by a user that the reset does not reach,
-    and a user that the reset reaches is cleared at that edge anyway;
+    edges. A reset that asserts between two destination edges so cannot
+    change what a user that it does not reach takes at the next edge: a
+    ``dst_valid`` = 1 set before the reset asserted is taken whole there,
+    and a user that the reset reaches is cleared at that edge anyway.
+    Where the assertion falls within the setup and hold window of an edge,
+    the flops that the reset clears (``valid_q``, ``ack_q``, the
+    synchronizers) can be caught. Of these a user reads only ``valid_q``,
+    which has a whole destination clock to resolve first; a ``word_q`` load
+    that the others may still enable at the next edge comes after the user
+    has taken ``dst_valid`` there. The crossing so hands a user one flop
+    that the reset reaches and a word that no reset reaches: the whole
+    transfer or none;
   - ``req_q``, ``ack_q``, ``valid_q`` and each ``sync_2ff`` clear at their
     own clock's edges in reset, so each half is flushed before its side
     leaves reset;
   - ``data_q`` and ``word_q`` have no reset, and no reset is a term of
-    their loads, so no reset can split either word: ``data_q``
+    their loads, so an asserting reset cannot split either word: ``data_q``
     loads whenever ``src_valid`` = 1 and ``src_busy`` = 0, in reset too,
     so never under a request in flight (a destination that may still hold
     an older request is in reset by the same pin term, and takes nothing to

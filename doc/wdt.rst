@@ -432,8 +432,9 @@ status snapshot     wdt -> clk    cdc_handshake    free running: outside resets,
                                                    ``trip`` and CAUSE follow one ``clk`` later
 resets              pins          reset_sync       asserted at the 1st edge of the domain's clock after
                                                    the pin falls (2nd), taken by every flop at the
-                                                   next edge; released at the 2nd edge after the pin
-                                                   rises (3rd)
+                                                   next edge; the handshakes' copies also at once
+                                                   (`Resets`_); released at the 2nd edge after the
+                                                   pin rises (3rd)
 ==================  ============  ===============  =================================================
 
 Start and service events carry the configuration registers. The snapshot
@@ -454,14 +455,19 @@ Each domain has its own reset pin. The crossings have a third reset,
 asserted in both domains when either pin is low (each domain's copy through
 its own ``reset_sync``), so a reset of either side flushes every crossing.
 
-Each ``reset_sync`` asserts its reset at the 1st edge of its domain's clock
-after its pin term falls (the 2nd if the setup and hold window of the 1st
-catches the fall); every flop of that reset takes it at the next edge, all at
-one edge, and runs on up to it. It releases the reset at the 2nd edge after
-the pin term rises (the 3rd after a metastable first stage). A register
-group is so reset whole: the clk copy of TRIPPED and CAUSE takes the held
-snapshot from before or after the edge at which the crossings' reset
-clears it, never a partly reset one.
+Each ``reset_sync`` of a domain's registers asserts its reset at the 1st edge
+of its domain's clock after its pin term falls (the 2nd if the setup and
+hold window of the 1st catches the fall); every flop of that reset takes it
+at the next edge, all at one edge, and runs on up to it. It releases the
+reset at the 2nd edge after the pin term rises (the 3rd after a metastable
+first stage). The crossings' reset reaches two kinds of user:
+
+* the two ``cdc_handshake`` instances and the bad-key flag's synchronizer
+  take copies with ``ASSERT_AT_ONCE`` = 1, one per clock, asserted at once
+  as the handshake's flush rules need (`cdc_handshake`_);
+* the held snapshot in the clk domain takes a plain copy, so it is reset
+  whole, at one edge: the clk copy of TRIPPED and CAUSE takes it from before
+  or after that edge, never partly reset.
 
 ====================  ===========================================================
 reset                 clears
