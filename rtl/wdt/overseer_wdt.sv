@@ -30,6 +30,7 @@ module overseer_wdt
   logic wdt_rst;
   logic cross_rst_n;
   logic cross_rst;
+  logic cdc_rst;
   logic wdt_cross_rst;
   logic snapshot_busy;
 
@@ -47,13 +48,27 @@ module overseer_wdt
       .rst        (wdt_rst)
   );
 
+  // The held snapshot takes the crossings' reset at one clk edge, whole.
   reset_sync u_cross_rst_sync (
       .clk        (clk),
       .rst_n_async(cross_rst_n),
       .rst        (cross_rst)
   );
 
-  reset_sync u_wdt_cross_rst_sync (
+  // The handshakes and the bad-key synchronizer take the crossings' reset at
+  // once in both domains: their input gates mask a side from the moment its
+  // pin term falls, so no request from before a reset is taken after it.
+  reset_sync #(
+      .ASSERT_AT_ONCE(1'b1)
+  ) u_cdc_rst_sync (
+      .clk        (clk),
+      .rst_n_async(cross_rst_n),
+      .rst        (cdc_rst)
+  );
+
+  reset_sync #(
+      .ASSERT_AT_ONCE(1'b1)
+  ) u_wdt_cross_rst_sync (
       .clk        (wdt_clk),
       .rst_n_async(cross_rst_n),
       .rst        (wdt_cross_rst)
@@ -97,7 +112,7 @@ module overseer_wdt
       .WIDTH($bits(wdt_event_t))
   ) u_event_cdc (
       .src_clk  (clk),
-      .src_rst  (cross_rst),
+      .src_rst  (cdc_rst),
       .src_valid(regs_link.event_valid),
       .src_data (regs_link.event_word),
       .src_busy (regs_link.event_busy),
@@ -171,7 +186,7 @@ module overseer_wdt
       .src_data (core_link.snapshot),
       .src_busy (snapshot_busy),
       .dst_clk  (clk),
-      .dst_rst  (cross_rst),
+      .dst_rst  (cdc_rst),
       .dst_valid(regs_link.snapshot_valid),
       .dst_data (regs_link.snapshot)
   );
