@@ -2,8 +2,7 @@
 // ISSUE, every field strobe followed by its WAIT clock, retries only after a
 // lost pulse and at most RETRY_LIMIT of them, a bounded busy time, and a
 // status byte that matches the command and its outcome.
-// The first edge of each clock, which may come before reset reaches the
-// flops, is never checked.
+// Nothing is checked before the first edge in reset.
 module bridge_seq_checker
   import mmio_bridge_pkg::*;
 #(
@@ -32,10 +31,12 @@ module bridge_seq_checker
     input logic                                  status_lost
 );
 
-  // The first edge of a clock may come before reset has reached the flops.
+  // Checked from the edge after the first edge in reset: the reset is a flop
+  // with no reset of its own, so before that edge the flops may hold their
+  // initial values.
   bit started;
   initial started = 1'b0;
-  always @(posedge clk) started <= 1'b1;
+  always @(posedge clk) if (rst) started <= 1'b1;
 
   localparam int unsigned BusyMax = 1 + 4 * (RETRY_LIMIT + 1);
 

@@ -1,8 +1,7 @@
 // mmio_bridge_checker: the target ports as a master drives them: at most one
 // strobe in a clock over all targets, and none for a target the bridge does
 // not have.
-// The first edge of each clock, which may come before reset reaches the
-// flops, is never checked.
+// Nothing is checked before the first edge in reset.
 module mmio_bridge_checker #(
     parameter int unsigned TARGETS = 4
 ) (
@@ -12,10 +11,12 @@ module mmio_bridge_checker #(
     input logic [TARGETS-1:0] tgt_read
 );
 
-  // The first edge of a clock may come before reset has reached the flops.
+  // Checked from the edge after the first edge in reset: the reset is a flop
+  // with no reset of its own, so before that edge the flops may hold their
+  // initial values.
   bit started;
   initial started = 1'b0;
-  always @(posedge clk) started <= 1'b1;
+  always @(posedge clk) if (rst) started <= 1'b1;
 
   a_one_strobe :
   assert property (@(posedge clk) disable iff (rst || !started) $onehot0({tgt_write, tgt_read}))

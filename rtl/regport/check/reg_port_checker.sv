@@ -1,7 +1,6 @@
 // reg_port_checker: the register port protocol seen from either side: never
 // a write and a read in one clock, and no read data outside a read strobe.
-// The first edge of each clock, which may come before reset reaches the
-// flops, is never checked.
+// Nothing is checked before the first edge in reset.
 module reg_port_checker
   import reg_port_pkg::*;
 #(
@@ -16,10 +15,12 @@ module reg_port_checker
     input logic [RegDataWidth-1:0] rdata
 );
 
-  // The first edge of a clock may come before reset has reached the flops.
+  // Checked from the edge after the first edge in reset: the reset is a flop
+  // with no reset of its own, so before that edge the flops may hold their
+  // initial values.
   bit started;
   initial started = 1'b0;
-  always @(posedge clk) started <= 1'b1;
+  always @(posedge clk) if (rst) started <= 1'b1;
 
   a_one_strobe :
   assert property (@(posedge clk) disable iff (rst || !started) !(write && read))
