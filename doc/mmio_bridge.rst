@@ -238,6 +238,24 @@ times (LOST, ``status_lost``), reset in the middle of a command, the
 register port protocol on every target port. The system bench runs the
 sequencer, the bridge and the watchdog together.
 
+The reset-window benches (``mmio_bridge_reset_window_t4``, ``_t3``) put the
+bridge on a ``rst_n`` of its own, beside the MMIO registers and the bench's
+target models on another reset. In each of 1,500 trials the CPU writes a
+command (WRITE, READ, BAD_CMD by value and by target) and ``rst_n`` falls
+1 ps after one edge of it, from the Idle->Issue edge that latches CMD, ADDR
+and WDATA to the edge that returns to IDLE. A zero-delay simulation has no
+setup and hold window, so the bench models it. A flop is a window flop when
+the fall, at a time that is no clock edge, changed its D: a register of
+``bridge_seq`` when the conditioned reset it reads changed at the fall, a
+flop of ``reset_sync`` when its own D did (``rst_q``: D = not
+``release_meta``). Each bit of each window flop takes the new value at that
+edge or only at the next, a seeded free choice. Every access that a
+consumer outside the bridge's reset takes must be whole: a target write
+carries the command's target, register and data; a target read the
+command's target and register; a field write goes to RDATA with the byte
+that read returned or to CMD with the command's status byte; each at most
+once.
+
 Known issues
 ============
 

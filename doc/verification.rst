@@ -77,9 +77,10 @@ sequencer's address and read enable in every fetch clock (``rom_re`` = 1 and
 the clock after it), and that ``mem_we``, ``mem_wdata`` and ``rom_data`` are
 wires in every clock.
 
-The companion unit benches run on the block's flat top, except three:
+The companion unit benches run on the block's flat top, except four:
 ``tb_mmio_bridge`` (the bridge on the sequencer's ``mmio_regs``, the target
-read data driven by the bench), ``tb_rom_scrub`` (the scrubber between a
+read data driven by the bench), ``tb_bridge_reset_window`` (the same with the
+bridge and ``mmio_regs`` each on a reset pin of its own), ``tb_rom_scrub`` (the scrubber between a
 bench-driven sequencer side and a behavioural program memory, asynchronous or
 synchronous; it can also play a running core itself for long runs) and
 ``tb_overseer_seq_lockstep`` (the lockstep pair with a program memory on the
@@ -240,6 +241,20 @@ bench                           level and parameters          checks
                                                               READ; reset in each state; random CPU and host
                                                               sequences; every clock against the bridge model, the
                                                               target port against the register-port rules
+``mmio_bridge_reset_window_*``  ``tb_bridge_reset_window``,   the bridge's ``rst_n`` falling in the hold window of
+                                TARGETS 4 and RETRY_LIMIT 3   an edge of a command (1,500 trials: WRITE, READ,
+                                (t4); 3 and 1 (t3); the MMIO  BAD_CMD by value and by target; the fall 1 ps after
+                                registers and the target      one edge from the Idle->Issue edge to the return to
+                                models on another reset       IDLE). Zero delay has no window, so it is modelled:
+                                                              a flop whose D the fall changed (a register of
+                                                              ``bridge_seq`` when the conditioned reset it reads
+                                                              changed at the fall, a flop of ``reset_sync`` when
+                                                              its own D did) takes the new value at that edge or
+                                                              one edge later, a seeded free choice per bit. Every
+                                                              target write carries the command's target, register
+                                                              and data, every read its target and register, every
+                                                              field write RDATA with that read's byte or CMD with
+                                                              the command's status byte, each at most once
 ``wdt_directed``                ``overseer_wdt``              register port and the COUNT snapshot; enable by
                                                               register and by strap; every trip cause and each
                                                               kind of bad key; window edges at -1, 0 and +1 tick
