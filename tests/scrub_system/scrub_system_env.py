@@ -182,6 +182,7 @@ class ScrubSystemEnv:
         self.clock_driver = None
         self.last = None  # the fields of the previous clock
         self.high_clocks = 0  # clocks in a row with rst_n = 1, this one included
+        self.bridge_run_on = 0  # clocks left in which the bridge runs on after a fall
         self.reset_check = None  # the clock after a core reset
         self.boundary_check = None  # a RAM check asked for at the next boundary
         self.changes = {"crc_error": [], "safe_state": [], "out_drive": []}
@@ -431,11 +432,20 @@ class ScrubSystemEnv:
             self.image[fields["rom_addr"]] = fields["rom_wdata"]
 
     def _bridge_clock(self, fields, where):
-        # The bridge's reset_sync releases at the second edge after rst_n rises.
+        # The bridge's reset asserts at the 1st edge after rst_n falls and its flops take it
+        # at the next: it runs on in the clock of the fall and the one after it. It releases
+        # at the 2nd edge after rst_n rises. Clock 0 follows the 1st edge after the bring-up
+        # fall: the bridge runs on from its random initial state, which nothing predicts.
+        out_of_reset = self.high_clocks >= 2  # released at the edge that began this clock
         self.high_clocks = self.high_clocks + 1 if fields["rst_n"] else 0
-        if self.high_clocks <= 2:
+        if out_of_reset and not fields["rst_n"]:
+            self.bridge_run_on = 2
+        if self.bridge_run_on:
+            self.bridge_run_on -= 1
+        elif self.high_clocks <= 2:
             self.bridge.reset()
-            if fields["field_strobe"] or fields["scrub_write"] or fields["scrub_read"]:
+            if self.clock > 0 and (fields["field_strobe"] or fields["scrub_write"]
+                                   or fields["scrub_read"]):
                 raise BenchError(f"{where}: a bridge strobe in reset")
             return
         if (self.bridge.state == "IDLE" and not self.bridge.status_lost_next
