@@ -120,10 +120,12 @@ reset of its clock domain. ``reset_sync`` conditions a reset pin: the pin
 clears a release flop at once, and the reset itself is a second flop, of the
 domain's clock, with no reset of its own::
 
-   rst_n --[clear]--> release_meta --> not --> rst_q --> rst
+   rst_n --[clear]--> release_meta --> not --> rst_q ---------> rst
                       (D = 1, clk)             (clk)
 
-   ASSERT_AT_ONCE = 1:  rst = rst_q or not release_meta
+   ASSERT_AT_ONCE = 1:
+   rst_n --[clear]--> release_meta --[clear]--> release_sync --> not --> rst
+                      (D = 1, clk)              (clk)
 
 Timing, with E1 the first rising edge of the domain's clock after the pin
 falls and R1 the first after it rises:
@@ -136,8 +138,17 @@ pin                                 ``rst``
                                     at E2 (E3) and at every edge until the release
 ``rst_n`` rises                     0 from R2 (R3 if R1's window catches the rise); R3
                                     (R4) is the domain's first edge out of reset
-a low pulse of any width            ``rst`` = 1 at one edge at least
+a low pulse of one clock period or  ``rst`` = 1 at one edge at least; a shorter pulse
+longer                              may be missed, by each ``reset_sync`` of the pin on
+                                    its own
 ==================================  ===================================================
+
+A pulse is missed only when it rises before E1 and its fall reaches
+``rst_q`` inside E1's setup window, a pulse shorter than the flop's clear
+time plus its setup time; a low pulse of one period always holds
+``release_meta`` at 0 through one clean sample. The reset pin of a block is
+held low for at least one period of each of its clocks (the benches hold it
+for several).
 
 Why the reset is a flop: a synchronous reset is a term of the next state of
 every flop of its domain. A reset that asserted between two edges, without a
@@ -156,9 +167,11 @@ it has a whole clock to resolve before any flop samples it at E2, as the
 second stage of a synchronizer has. The release is timed the same way, as
 it always is in a reset synchronizer.
 
-``ASSERT_AT_ONCE`` = 1 (default 0) adds the release flop's clear to the
-output: the reset also asserts at once, without a clock, and releases with
-``rst_q``. It is for a user that must see a reset no later than any other
+``ASSERT_AT_ONCE`` = 1 (default 0) gives the conditioner with both flops
+cleared by the pin: the reset asserts at once, without a clock, for a pulse
+of any width, and releases at the same edge as the plain one (R2; R3 with
+metastability). Its output is a single flop's, so it cannot glitch. It is
+for a user that must see a reset no later than any other
 ``reset_sync`` of the same pin does, and which takes it as an asynchronous
 input: no flop at all (the safe-state driver's output gates, which force the
 safe values before any clock edge, `Safe-state output driver`_), a single
@@ -170,8 +183,11 @@ and which hands its user one such flop with a word that no reset reaches
 (`cdc_handshake`_). A user's own registers take the plain copy.
 
 Two ``reset_sync``\ s of one pin in one clock domain may take a fall inside
-an edge's window one edge apart; each of their domains is still reset whole,
-and no register group spans two of them.
+an edge's window one edge apart. A block so takes one plain ``reset_sync``
+per pin and clock and gives every register group one reset (a reset that
+combines two pins is the OR of their plain copies, as the watchdog's
+crossings' reset is); where a register shows bits of a copy asserted at
+once beside the others, its chapter says so.
 
 Clock-domain crossings
 ======================

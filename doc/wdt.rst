@@ -465,9 +465,20 @@ first stage). The crossings' reset reaches two kinds of user:
 * the two ``cdc_handshake`` instances and the bad-key flag's synchronizer
   take copies with ``ASSERT_AT_ONCE`` = 1, one per clock, asserted at once
   as the handshake's flush rules need (`cdc_handshake`_);
-* the held snapshot in the clk domain takes a plain copy, so it is reset
-  whole, at one edge: the clk copy of TRIPPED and CAUSE takes it from before
-  or after that edge, never partly reset.
+* the held snapshot in the clk domain takes the plain reset: the OR of the
+  clk domain's reset and a plain copy of ``wdt_rst_n`` on ``clk``, so it is
+  reset whole, at one edge, and at the same edge as the clk copies of
+  TRIPPED and CAUSE when ``rst_n`` falls: the clk copy of TRIPPED and CAUSE
+  takes it from before or after that edge, never partly reset, and a STATUS
+  or CTRL read shows either state whole. BUSY (STATUS) comes from the start
+  and service handshake, whose reset asserts at once: it reads 0 from the
+  clock in which the pin term falls, the event in flight being dropped then.
+
+The bad-key flag enters the watchdog domain through a ``sync_2ff`` whose
+input is masked, like a handshake's, while the clk copy of the crossings'
+reset asserted at once is 1: the flag (a clk flop, cleared at the edge at
+which the clk domain takes the reset) is never seen by a watchdog domain
+that has left a short reset first.
 
 ====================  ===========================================================
 reset                 clears
