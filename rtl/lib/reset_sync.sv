@@ -10,15 +10,25 @@ module reset_sync #(
 );
 
   (* async_reg = "true" *)logic release_meta;
+  (* async_reg = "true" *)logic release_sync;
   (* async_reg = "true" *)logic rst_q;
 
-  // The only asynchronous reset in the design: the pin clears this flop at
-  // once, so a pulse of any width is held until the edge after it ends.
+  // The only asynchronous reset in the design: the pin clears these flops at
+  // once, so a pulse is held until the edge after it ends.
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
       release_meta <= 1'b0;
     end else begin
       release_meta <= 1'b1;
+    end
+  end
+
+  // Used only with ASSERT_AT_ONCE: one flop, so the output cannot glitch.
+  always_ff @(posedge clk or negedge rst_n_async) begin
+    if (!rst_n_async) begin
+      release_sync <= 1'b0;
+    end else begin
+      release_sync <= release_meta;
     end
   end
 
@@ -29,12 +39,8 @@ module reset_sync #(
     rst_q <= ~release_meta;
   end
 
-  if (ASSERT_AT_ONCE) begin : g_at_once
-    // For a user that must see the reset no later than any other copy of
-    // the pin: no flop, or one flop that is given a clock to resolve.
-    assign rst = rst_q || !release_meta;
-  end else begin : g_at_edges
-    assign rst = rst_q;
-  end
+  // At once: for a user that must see the reset no later than any other copy
+  // of the pin, and takes it as an asynchronous input.
+  assign rst = ASSERT_AT_ONCE ? ~release_sync : rst_q;
 
 endmodule

@@ -29,8 +29,10 @@ module overseer_wdt
   logic rst;
   logic wdt_rst;
   logic cross_rst_n;
+  logic wdt_rst_clk;
   logic cross_rst;
   logic cdc_rst;
+  logic bad_key_to_wdt;
   logic wdt_cross_rst;
   logic snapshot_busy;
 
@@ -48,12 +50,17 @@ module overseer_wdt
       .rst        (wdt_rst)
   );
 
-  // The held snapshot takes the crossings' reset at one clk edge, whole.
-  reset_sync u_cross_rst_sync (
+  // The held snapshot takes the crossings' reset as the OR of the plain clk
+  // copies of the two pins: on an rst_n fall it is reset at the same edge as
+  // the clk copies of TRIPPED and CAUSE, so a register is never read half
+  // reset.
+  reset_sync u_wdt_rst_clk_sync (
       .clk        (clk),
-      .rst_n_async(cross_rst_n),
-      .rst        (cross_rst)
+      .rst_n_async(wdt_rst_n),
+      .rst        (wdt_rst_clk)
   );
+
+  assign cross_rst = rst || wdt_rst_clk;
 
   // The handshakes and the bad-key synchronizer take the crossings' reset at
   // once in both domains: their input gates mask a side from the moment its
@@ -122,13 +129,18 @@ module overseer_wdt
       .dst_data (core_link.event_word)
   );
 
+  // Masked from the moment the crossings' pin term falls, as a handshake's
+  // request is: the flag clears only at the clk domain's reset edge, and a
+  // watchdog domain that leaves a short reset first must not take it.
+  assign bad_key_to_wdt = regs_link.bad_key && !cdc_rst;
+
   sync_2ff #(
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
   ) u_bad_key_sync (
       .clk     (wdt_clk),
       .rst     (wdt_cross_rst),
-      .async_in(regs_link.bad_key),
+      .async_in(bad_key_to_wdt),
       .sync_out(core_link.bad_key)
   );
 
