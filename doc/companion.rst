@@ -70,6 +70,12 @@ Protocol
   slaves' read data.
 * Each register's table says whether a read has a side effect; registers
   without that note have none.
+* A value wider than a byte that a block latches for reading over several
+  accesses (the watchdog's COUNT, the input capture's timestamps and event
+  entries, the scrubber's RESULT) is one sample while the block is not reset
+  between the accesses; a reset of the block clears the latch, and a later
+  byte then reads its reset value. A master that reads across a reset of
+  the target alone (a target on another pin) reads the value again.
 * A read takes one period P of ``clk`` in all, split between the two sides
   by each block's constraints (``flow/<block>/constraint.sdc``): the master
   drives ``addr``, ``wdata`` and the strobes from its flops by 0.25 P after
