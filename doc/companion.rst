@@ -74,7 +74,7 @@ Protocol
   accesses (the watchdog's COUNT, the input capture's timestamps and event
   entries, the scrubber's RESULT) is one sample while the block is not reset
   between the accesses; a reset of the block clears the latch, and a later
-  byte then reads its reset value. A master that reads across a reset of
+  byte then reads what the block holds after the reset, not the sample. A master that reads across a reset of
   the target alone (a target on another pin) reads the value again.
 * A read takes one period P of ``clk`` in all, split between the two sides
   by each block's constraints (``flow/<block>/constraint.sdc``): the master
