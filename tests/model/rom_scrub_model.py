@@ -3,9 +3,11 @@ specification's Program-memory CRC scrubber chapter. clock(pins, access, rst_n) 
 clock's outputs, then steps over its ending edge. The running CRC is kept in binascii's
 form (C is its complement) and each word is folded in by binascii.crc32 over its two
 bytes, low byte first. Register numbers are typed in from the specification. The block's
-reset is no term of SELECT: the clock in which rst_n falls keeps the select rule's pins,
-and the first edge in reset clears T and FIRST_OK, so SELECT is 0 in every clock after an
-edge in reset."""
+reset is its reset_sync's flop (the companion blocks' Reset conditioning): rst_n low
+clears the release flop at once, the reset flop takes its complement at each edge, so the
+reset is 1 from the 1st edge after the fall and every flop takes it at the 2nd. Up to that
+edge the block runs on; the reset is no term of SELECT, and the edge that takes it clears
+T and FIRST_OK, so SELECT is 0 in every clock after an edge in reset."""
 
 import binascii
 from dataclasses import dataclass, field
@@ -127,10 +129,12 @@ class RomScrubModel:
         self.events = Events()
         self.port = RegisterMap(ADDR_WIDTH)
         self._map_registers()
-        # The bench pulses rst_n low before the first clock edge: the synchronizer is clear,
-        # every other flop is unknown until the first edge in reset.
+        # reset_sync: release_meta (cleared by rst_n at once, D = 1) and rst_q (D = NOT
+        # release_meta, no reset). The benches pull rst_n low before the first clock edge
+        # and step the model from the clock after that edge: release_meta is clear, rst_q
+        # is 1, and every other flop is unknown until the edge that ends this clock.
         self.release_meta = 0
-        self.release_sync = 0
+        self.rst_q = 1
         self.known = False
         self.edge_in_reset = False  # the edge that began the present clock was in reset
         self.reset()
@@ -174,10 +178,12 @@ class RomScrubModel:
     def range_err(self):
         return int(self.start > self.end)
 
-    def in_reset(self, rst_n):
-        """The internal reset in a clock: at once while rst_n is low, and until the second
-        edge after it rises."""
-        return not rst_n or not self.release_sync
+    @property
+    def in_reset(self):
+        """The internal reset in the present clock: 1 from the 1st edge after rst_n falls,
+        0 from the 2nd edge after it rises. The edge that ends a clock with it is an edge in
+        reset: every flop takes its reset value there."""
+        return self.rst_q
 
     @property
     def after_reset_edge(self):
@@ -262,9 +268,9 @@ class RomScrubModel:
 
     def clock(self, pins, access=None, rst_n=1):
         """Outputs of this clock; then the state of the next clock."""
-        rst = self.in_reset(rst_n)
+        rst = self.rst_q
         if not rst_n:
-            self.release_meta = self.release_sync = 0
+            self.release_meta = 0  # the pin clears it at once, whatever the clock does
         select = self.select_of(pins)
         if select is None:
             mem_addr = mem_re = mem_data = None
@@ -297,8 +303,8 @@ class RomScrubModel:
             self.sync_read = self.memory[mem_addr]
         if pins.rom_we:
             self.memory[pins.rom_addr & ADDR_MASK] = pins.rom_wdata & WORD_MASK
+        self.rst_q = int(not self.release_meta)
         if rst_n:
-            self.release_sync = self.release_meta
             self.release_meta = 1
         self.cycle += 1
         return outputs

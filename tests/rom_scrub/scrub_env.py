@@ -154,7 +154,7 @@ class ScrubEnv:
         await self.idle(RESET_CLOCKS)
         self.rst_n = 1
         await self.idle(2)  # the release edge is the second after rst_n rises
-        assert not self.model.in_reset(1), "model still in reset"
+        assert self.model.in_reset == 0, "model still in reset"
 
     def stop(self):
         if self.clock is not None:
@@ -211,7 +211,8 @@ class ScrubEnv:
                     f"{where}: {name} = {seen[name]:#x}, model {value:#x} (pins {pins}, "
                     f"access {access}, select {expected.select}, state {self.model.state})")
         self._check_rules(pins, seen, access, after_reset_edge, where)
-        if seen["pass_done"]:
+        if seen["pass_done"] and expected.pass_done is not None:
+            # (before the first edge in reset the flop is unknown)
             self.pass_done_clocks.append(clock)
         if not pins.core_running:
             self.halted_clocks += 1

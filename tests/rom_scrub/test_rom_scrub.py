@@ -839,44 +839,42 @@ async def atomic_reads(dut):
 
 @cocotb.test()
 async def reset_in_operation(dut):
-    """rst_n falls in the first clock of a stolen read (pulses of 1 and 5 clocks) or in its
-    second (2 clocks): the reset is no term of the select, so in that clock the memory has
-    the stolen read (A, read enable in the first clock only), and from the first edge in
-    reset the sequencer's address and read enable; crc_error and pass_done are 0 from the
-    first edge; the release is at the second edge after rst_n rises (a write in the clock
-    before it is lost, one after it lands); every register reads its reset value; the
-    sequencer keeps running through the reset; the first stolen read is in Q3 of the first
-    slot after a start, and the pass after the reset matches binascii."""
+    """rst_n falls in the first clock of a stolen read (pulses of 1 and 5 clocks), in its
+    second (2 clocks) or in the Q2 before it (3 clocks): the block runs on up to the 2nd
+    edge after the fall, at which every flop takes the reset, and the reset is no term of
+    the select, so the memory pins follow the select rule in the clock of the fall and the
+    next (the stolen read's clocks in them keep A, read enable in the first clock only);
+    from that edge on they have the sequencer's address and read enable (the read of the
+    Q2 case is cut in its second clock); crc_error and pass_done are 0 from that edge; the
+    release is at the second edge after rst_n rises (a write in the clock before it is
+    lost, one after it lands); every register reads its reset value; the sequencer keeps
+    running through the reset; the first stolen read is in Q3 of the first slot after a
+    start, and the pass after the reset matches binascii."""
     env = await fresh(dut, 16)
     model = env.model
     await env.run_core()
-    for pulse, phase in ((1, 3), (2, 4), (5, 3)):
+    for pulse, phase in ((1, 3), (2, 4), (5, 3), (3, 2)):
         await env.set_range(0x400, 0x40F)
         await env.set_ref(0x12345678)
         await env.write(rm.REG_CTRL, rm.CTRL_CONT)
         await env.wait_results(1)
         assert env.last_outputs["crc_error"] == 1
-        if phase == 3:
+        if phase == 2:
+            await env.run_until(lambda: model.tracker == rm.T_Q2 and model.state == rm.RUN
+                                and env.bus.phase == 1, 100, "the Q2 before a stolen read")
+        elif phase == 3:
             await env.run_until(lambda: model.tracker == rm.T_Q3 and model.state == rm.RUN
                                 and env.bus.phase == 2, 100, "a stolen read next")
         else:
             await env.run_until(lambda: model.tracker == rm.T_Q4 and model.first_ok
                                 and env.bus.phase == 3, 100, "a stolen read's second clock")
-        addr = model.addr
+        read_addr = model.addr
         env.rst_n = 0
         env.trace = []
         await env.step()
-        # The clock of the fall keeps what the select rule gave it.
-        assert env.last_outputs["mem_addr"] == addr, (
-            f"Q{phase} of the fall: mem_addr {env.last_outputs['mem_addr']:#05x}, the stolen "
-            f"read's {addr:#05x}")
-        assert env.last_outputs["mem_re"] == int(phase == 3)
         if pulse == 1:
             env.rst_n = 1
         await env.step()
-        # The first edge in reset gave the memory back to the sequencer.
-        assert env.last_outputs["mem_addr"] == env.last_pins.rom_addr
-        assert env.last_outputs["mem_re"] == env.last_pins.rom_re
         if pulse > 1:
             await env.idle(pulse - 2)
             env.rst_n = 1
@@ -892,8 +890,23 @@ async def reset_in_operation(dut):
             expected = {rm.REG_ID: rm.SCRUB_ID, rm.REG_VERSION: rm.VERSION,
                         rm.REG_END_LO: 0xFF, rm.REG_END_HI: 0x07}.get(addr, 0)
             assert await env.read(addr) == expected, f"{addr:#04x} after reset"
-        # crc_error fell at the first edge of the reset (checked in the clocks since).
-        assert all(entry[2]["crc_error"] == 0 for entry in env.trace[1:])
+        # The clock of the fall and the next, in which the reset flop is 1: the block runs
+        # on, and the memory pins are what the select rule gives (Q2: the sequencer's; Q3:
+        # A with the read enable; Q4: A without it; Q1: the fetch). From the edge in reset
+        # on, the sequencer's (for a fall in Q2 the first such clock is the stolen read's
+        # second, which the reset cuts).
+        stolen = {3: (read_addr, 1), 4: (read_addr, 0)}
+        for index, (_, pins, seen, _) in enumerate(env.trace[:3]):
+            clock_phase = (phase + index - 1) % 4 + 1
+            given = (seen["mem_addr"], seen["mem_re"])
+            wanted = stolen.get(clock_phase) if index < 2 else None
+            wanted = wanted or (pins.rom_addr, pins.rom_re)
+            assert given == wanted, (
+                f"fall in Q{phase} ({pulse} clocks), clock {index} from the fall, "
+                f"Q{clock_phase}: the memory has {given}, the select rule {wanted}")
+        # crc_error held up to the edge in reset and fell there (checked in every clock).
+        assert all(entry[2]["crc_error"] == 1 for entry in env.trace[:2])
+        assert all(entry[2]["crc_error"] == 0 for entry in env.trace[2:])
         env.trace = None
         reads = len(model.events.reads)
         await env.set_range(0x400, 0x403)
@@ -939,11 +952,14 @@ async def reset_inside_stolen_read(dut):
     """rst_n falls at seven points inside the first clock (T = Q3) and inside the second
     clock (T = Q4) of a stolen read, the sequencer running on: from value-change times,
     mem_addr and mem_re do not change between two clk edges while rom_addr, rom_re, rom_we
-    and core_running hold (the reset is no term of the select), they keep the stolen read
-    up to the edge that ends the clock of the fall and have the sequencer's values from that
-    edge, the first in reset, on; a synchronous memory still takes the read of a first
-    clock; the cut word is not taken: after the release the registers are at reset and the
-    next pass over the range matches binascii."""
+    and core_running hold (the reset is no term of the select); the block runs on up to the
+    2nd edge after the fall, at which every flop takes the reset, so the pins keep the
+    stolen read to the end of the clock of the fall, follow the select rule in the next
+    clock (a fall in Q3: the read's second clock, A without the read enable; a fall in Q4:
+    the Q1 fetch) and have the sequencer's values from the edge in reset on; a synchronous
+    memory takes the read of a first clock; the word that the read samples is lost with
+    the pass: after the release the registers are at reset and the next pass over the
+    range matches binascii."""
     env = await fresh(dut, 19)
     model = env.model
     start, end = 0x5A0, 0x5AF
@@ -960,9 +976,11 @@ async def reset_inside_stolen_read(dut):
             await env.run_until(lambda: env.bus.phase == 2 and model.tracker == rm.T_Q3
                                 and model.state == rm.RUN, 200, "a stolen read next")
         # The test is at a falling edge: the clk rise in half a period begins the clock of
-        # the fall, the one after it ends that clock.
+        # the fall, the one after it ends that clock (the 1st edge after the fall, at which
+        # the reset flop rises), and the next one is the edge in reset (the 2nd).
         begin = now_ps() + HALF_PERIOD
         finish_edge = begin + CLK_PERIOD
+        reset_edge = finish_edge + CLK_PERIOD
         where = f"rst_n falling {offset} ps into Q{phase} of a stolen read"
         times = PinTimes(dut)
         times.start()
@@ -972,23 +990,27 @@ async def reset_inside_stolen_read(dut):
         await env.step()  # the clock before the clock of the fall, out of reset
         check_no_move_between_edges(times, where)
         addr = model.addr
-        env.rst_n = 0  # for the model: the edge that ends the next clock is in reset
+        env.rst_n = 0  # for the model: rst_n is low from this clock on
         await env.step()  # the clock of the fall
         in_fall = env.last_outputs
         check_no_move_between_edges(times, where)
-        await env.step()  # the first clock after an edge in reset
+        await env.step()  # the reset flop is 1; the block runs on to the edge ending it
+        second = env.last_outputs
+        pins_second = env.last_pins
+        await env.step()  # the first clock after the edge in reset
         after = env.last_outputs
         pins_after = env.last_pins
         await env.idle(1)
         times.stop()
         check_no_move_between_edges(times, where)
         assert falls == [begin + offset], f"{where}: rst_n fell at {falls}, not {begin + offset}"
-        assert begin in times.rises and finish_edge in times.rises, (
-            f"{where}: clk rises {times.rises[:4]}, expected {begin} and {finish_edge}")
+        assert all(edge in times.rises for edge in (begin, finish_edge, reset_edge)), (
+            f"{where}: clk rises {times.rises[:4]}, expected {begin}, {finish_edge} and "
+            f"{reset_edge}")
         assert not times.sequencer_moves(begin, finish_edge), (
             f"{where}: the sequencer-side inputs moved in the clock of the fall")
         # Up to the edge that ends the clock of the fall: the stolen read, as the select
-        # rule gives it; from that edge on: the sequencer's values.
+        # rule gives it.
         read_enable = int(phase == 3)
         for time in (begin, falls[0], finish_edge - 1):
             held = (times.value_at("mem_addr", time), times.value_at("mem_re", time))
@@ -996,18 +1018,30 @@ async def reset_inside_stolen_read(dut):
                 f"{where}: memory pins {held} at {time} ps, the stolen read is "
                 f"({addr:#05x}, {read_enable})")
         assert (in_fall["mem_addr"], in_fall["mem_re"]) == (addr, read_enable)
-        sequencer = (times.value_at("scrub_rom_addr", finish_edge),
-                     times.value_at("scrub_rom_re", finish_edge))
-        given = (times.value_at("mem_addr", finish_edge), times.value_at("mem_re", finish_edge))
+        # The next clock, up to the edge in reset: the select rule still (Q3: the read's
+        # second clock; Q4: the fetch of the next Q1).
+        for time in (finish_edge, reset_edge - 1):
+            given = (times.value_at("mem_addr", time), times.value_at("mem_re", time))
+            wanted = (addr, 0) if phase == 3 else (times.value_at("scrub_rom_addr", time),
+                                                   times.value_at("scrub_rom_re", time))
+            assert given == wanted, (
+                f"{where}: memory pins {given} at {time} ps, before the edge in reset, the "
+                f"select rule gives {wanted}")
+        wanted = (addr, 0) if phase == 3 else (pins_second.rom_addr, pins_second.rom_re)
+        assert (second["mem_addr"], second["mem_re"]) == wanted
+        # From the edge in reset on: the sequencer's values.
+        sequencer = (times.value_at("scrub_rom_addr", reset_edge),
+                     times.value_at("scrub_rom_re", reset_edge))
+        given = (times.value_at("mem_addr", reset_edge), times.value_at("mem_re", reset_edge))
         assert given == sequencer, (
-            f"{where}: memory pins {given} at the first edge in reset, the sequencer's "
+            f"{where}: memory pins {given} at the edge in reset, the sequencer's "
             f"{sequencer}")
         assert (after["mem_addr"], after["mem_re"]) == (pins_after.rom_addr,
                                                         pins_after.rom_re)
         if env.sync_memory and phase == 3:
             # The read enable of the clock of the fall took A at its ending edge.
-            assert after["rom_data"] == env.image[addr], (
-                f"{where}: the memory's output {after['rom_data']:#06x}, w(A) "
+            assert second["rom_data"] == env.image[addr], (
+                f"{where}: the memory's output {second['rom_data']:#06x}, w(A) "
                 f"{env.image[addr]:#06x}")
         elif not env.sync_memory:
             assert in_fall["rom_data"] == env.image[addr]
@@ -1015,7 +1049,7 @@ async def reset_inside_stolen_read(dut):
         env.reset_pin_by_test = False
         env.rst_n = 1
         await env.idle(2)
-        assert not model.in_reset(1)
+        assert model.in_reset == 0
         assert await env.read(rm.REG_STATUS) == 0, f"{where}: STATUS after the release"
         assert await env.read(rm.REG_COUNT_LO) == 0 and await env.read_result() == 0
         await single_pass(env, start, end)
