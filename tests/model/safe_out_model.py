@@ -3,7 +3,7 @@ output driver chapter.
 
 SafeOutModel holds the block's state in one clock and steps it at each rising edge from
 the pins as they stand before that edge (pins change between edges): the reset
-synchronizer, the input synchronizers, the safe-request capture flop and its
+synchronizers, the input synchronizers, the safe-request capture flop and its
 synchronizer, the output register and command, the prescaled settle timer, the readback
 compare, the test-pulse scheduler, the causes (the software request and the fault inputs
 included) and the keyed unlock. The register map gives what a read returns in a clock;
@@ -94,9 +94,14 @@ class SafeOutModel:
         self.fault_inputs = fault_inputs
         self.fault_mask = (1 << fault_inputs) - 1
         self.safe_value = safe_value & self.mask
-        # The reset synchronizer: rst = NOT rst_n OR NOT its second stage.
-        self.reset_stage1 = 0
-        self.reset_stage2 = 0
+        # The two reset_syncs of rst_n (the companion blocks' Reset conditioning): a
+        # release flop cleared by the pin at once (D = 1) and the reset flop, D = NOT release
+        # flop, no reset. The block's reset rst is the reset flop; the gates' reset
+        # gate_rst (ASSERT_AT_ONCE = 1) is the reset flop OR NOT the release flop. One pin
+        # drives both, and once it has fallen (the bench pulses it before the first edge)
+        # both hold the same values in a zero-delay model, so one pair stands for both.
+        self.release_meta = 0
+        self.rst_q = 1
         self.rst_n = 0
         self.capture_q = 0  # no reset of its own: the first edge in reset clears it
         self.apply_reset()
@@ -133,9 +138,17 @@ class SafeOutModel:
         self.pulse_count = 0
 
     def rst(self, pins=None):
-        """The block's reset in a clock with these pins."""
+        """The block's reset in the present clock: 1 from the 1st edge after rst_n falls to
+        the 2nd edge after it rises. The edge that ends a clock with it is an edge in reset,
+        at which every flop takes its reset value. (The pins do not change it between
+        edges.)"""
+        return self.rst_q
+
+    def gate_rst(self, pins=None):
+        """The gates' reset in a clock with these pins: also 1 at once while rst_n is low,
+        and until the release flop is set again at an edge with rst_n high."""
         rst_n = self.rst_n if pins is None else pins.rst_n
-        return int(not rst_n or not self.reset_stage2)
+        return int(self.rst_q or not self.release_meta or not rst_n)
 
     def pin_fell(self):
         """safe_req_n fell now, between edges (the clock stopped, or a bench without a
@@ -187,8 +200,8 @@ class SafeOutModel:
 
     def out_drive(self, pins):
         """The outputs after the gates: the safe values while forced by the safe-request
-        pin or the reset, out_q otherwise."""
-        if not pins.safe_req_n or self.rst(pins):
+        pin or the gates' reset, out_q otherwise."""
+        if not pins.safe_req_n or self.gate_rst(pins):
             return self.safe_value
         return self.out_q
 
@@ -198,12 +211,13 @@ class SafeOutModel:
     # -- the edge ---------------------------------------------------------------------------
     def edge(self, pins):
         """Steps the state over the rising edge that ends a clock with these pins."""
-        in_reset = self.rst(pins)
-        # The reset synchronizer itself.
+        in_reset = self.rst_q
+        # The reset synchronizers themselves: a low pin cleared the release flop during the
+        # clock; the reset flop takes its complement at the edge.
         if not pins.rst_n:
-            self.reset_stage1, self.reset_stage2 = 0, 0
-        else:
-            self.reset_stage1, self.reset_stage2 = 1, self.reset_stage1
+            self.release_meta = 0
+        self.rst_q = int(not self.release_meta)
+        self.release_meta = int(bool(pins.rst_n))
         self.rst_n = pins.rst_n
         # The capture flop as the edge samples it: set by any low level in the clock.
         capture = int(bool(self.capture_q or pins.safe_req_fell or not pins.safe_req_n))
@@ -320,7 +334,8 @@ class SafeOutModel:
         the three timers when every clock has these pins (no strobe, every pin steady, a
         load that follows out_drive, a mismatch only where it is not yet compared). Used
         to skip long prescaled stretches exactly; 0 when the next edge may do more."""
-        if pins.write or pins.read or self.rst(pins) or not pins.safe_req_n:
+        if (pins.write or pins.read or self.rst_q or not self.release_meta or not pins.rst_n
+                or not pins.safe_req_n):
             return 0
         if pins.safe_req_fell or self.capture_q or self.catch_meta or self.caught:
             return 0

@@ -41,7 +41,7 @@ def check_clock_values(model, pins, rdata, drive, safe, where):
     expected = model.out_drive(pins)
     assert drive == expected, (
         f"{where}: out_drive {drive:#04x}, model {expected:#04x} (out_q {model.out_q:#04x},"
-        f" safe_req_n {pins.safe_req_n}, rst {model.rst(pins)})")
+        f" safe_req_n {pins.safe_req_n}, gate_rst {model.gate_rst(pins)})")
     assert safe == model.safe, f"{where}: safe_state {safe}, model {model.safe}"
     check_clock(PortSample(pins.addr, pins.wdata, pins.write, pins.read, rdata), where)
     if pins.read:
@@ -97,8 +97,14 @@ class SafeOutEnv:
     # -- bring-up ---------------------------------------------------------------------------
     async def start(self):
         """Reset from time 0, the clock started, the reset released; returns in the first
-        clock after the release edge."""
+        clock after the release edge. A real fall of rst_n before the first clock edge
+        clears both reset synchronizers' release flops whatever their random initial
+        state: the gates force the outputs at once, the reset flops rise at the 1st edge
+        and every flop takes the reset at the 2nd, which ends clock 0 (the first clock
+        stepped); the model is checked from clock 1."""
         await Timer(2, unit="ps")  # out of a read-only phase left by a previous test
+        self.dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         self.drive(self.pins)
         await Timer(1, unit="ns")
         self.start_clock()
@@ -275,14 +281,14 @@ class SafeOutEnv:
 
     def set_pin_now(self, name, value):
         """A pin changed at once, in the current clock (with the clock stopped): also for
-        the edge that ends it. rst_n low clears the reset synchronizer at once;
-        safe_req_n low sets the capture flop at once."""
+        the edge that ends it. rst_n low clears the reset synchronizers' release flops
+        at once; safe_req_n low sets the capture flop at once."""
         setattr(self.pins, name, value)
         if self.pending is not None:
             setattr(self.pending, name, value)
         getattr(self.dut, name).value = value
         if name == "rst_n" and not value:
-            self.model.reset_stage1 = self.model.reset_stage2 = 0
+            self.model.release_meta = 0
         if name == "safe_req_n" and not value:
             if self.pending is not None:
                 self.pending.safe_req_fell = 1
