@@ -1,6 +1,6 @@
 // overseer_safe_out_checker: the pins. Safe values on every output in the
-// safe state and, without a clock, while the safe request or the reset is
-// applied; each synchronizer output is its input two edges earlier (the
+// safe state and, without a clock, while the safe request or the gates' reset
+// is applied; each synchronizer output is its input two edges earlier (the
 // safe request's capture and synchronizer have their own checker).
 module overseer_safe_out_checker #(
     parameter int unsigned OUTPUTS = 8,
@@ -9,6 +9,7 @@ module overseer_safe_out_checker #(
 ) (
     input logic                    clk,
     input logic                    rst,
+    input logic                    gate_rst,
     input logic [     OUTPUTS-1:0] out_drive,
     input logic                    safe_state,
     input logic                    safe_req_n,
@@ -27,9 +28,10 @@ module overseer_safe_out_checker #(
   initial started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
-  // No clock needed: checked whenever the pin, the reset or an output moves.
+  // No clock needed: checked whenever the pin, the gates' reset (asserted at
+  // once, force_safe with the pin) or an output moves.
   always_comb begin
-    if (!safe_req_n || rst) begin
+    if (!safe_req_n || gate_rst) begin
       a_forced_safe :
       assert final (out_drive == SAFE_VALUE)
       else $error("safe_out: output not at its safe value while forced");

@@ -19,6 +19,7 @@ bind overseer_safe_out overseer_safe_out_checker #(
 ) u_overseer_safe_out_checker (
     .clk           (clk),
     .rst           (rst),
+    .gate_rst      (gate_rst),
     .out_drive     (out_drive),
     .safe_state    (safe_state),
     .safe_req_n    (safe_req_n),
