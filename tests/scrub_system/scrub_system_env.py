@@ -182,8 +182,18 @@ class ScrubSystemEnv:
         self.clock_driver = None
         self.last = None  # the fields of the previous clock
         self.high_clocks = 0  # clocks in a row with rst_n = 1, this one included
-        self.bridge_run_on = 0  # clocks left in which the bridge runs on after a fall
+        # The reset of the blocks on rst_n (sequencer, bridge, driver), as each reset_sync
+        # gives it (the companion blocks' Reset conditioning): the release flop, cleared by
+        # the pin at once, and the reset flop, its complement at each edge; every flop takes
+        # the reset at an edge ending a clock with the reset flop at 1. The pin falls before
+        # the first edge, so the reset flop is 1 in clock 0 (the clock after that edge), in
+        # which the blocks' flops are still unknown.
+        self.release_meta = 0
+        self.system_rst = 1  # the reset flop in this clock
+        self.system_known = False  # an edge in reset has come
+        self.reset_edge_before = False  # the edge that began this clock was in reset
         self.reset_check = None  # the clock after a core reset
+        self.scrub_known = False  # the scrubber's model knows its flops in this clock
         self.boundary_check = None  # a RAM check asked for at the next boundary
         self.changes = {"crc_error": [], "safe_state": [], "out_drive": []}
 
@@ -341,6 +351,7 @@ class ScrubSystemEnv:
             for watcher in list(self.watchers):
                 watcher(clock, fields)
             self.last = fields
+            self._system_reset_edge(fields["rst_n"])
             if quiet and scrub_state == self._scrub_state() and not int(dut.wake.value):
                 # This clock repeats the previous one and leaves every model where it was:
                 # let the simulator run free until the pins change or the bench acts.
@@ -363,6 +374,15 @@ class ScrubSystemEnv:
                 and fields["rst_n"] and fields["scrub_rst_n"] and self.high_clocks > 2
                 and self.field_pending is None and self.slot is None
                 and self.boundary is None and self.reset_check is None)
+
+    def _system_reset_edge(self, rst_n):
+        """The rst_n blocks' reset over the edge that ends this clock."""
+        self.reset_edge_before = bool(self.system_rst)
+        self.system_known = self.system_known or self.reset_edge_before
+        if not rst_n:
+            self.release_meta = 0
+        self.system_rst = int(not self.release_meta)
+        self.release_meta = int(bool(rst_n))
 
     def _scrub_state(self):
         return tuple(value for name, value in sorted(vars(self.scrub).items())
@@ -411,6 +431,9 @@ class ScrubSystemEnv:
             raise BenchError(f"{where}: write and read strobes together on the scrubber")
         before = self.scrub.memory[fields["mem_addr"]]
         expected = self.scrub.clock(pins, access, fields["scrub_rst_n"])
+        # Before the scrubber's first edge in reset its flops, pass_done among them, are
+        # unknown.
+        self.scrub_known = expected.pass_done is not None
         if self.mem_type == MEM_TYPES["sync_every_clock"]:
             self.scrub.sync_read = before  # this memory takes its address at every edge
         seen = (fields["mem_addr"], fields["mem_re"], fields["mem_we"], fields["mem_wdata"],
@@ -432,22 +455,18 @@ class ScrubSystemEnv:
             self.image[fields["rom_addr"]] = fields["rom_wdata"]
 
     def _bridge_clock(self, fields, where):
-        # The bridge's reset asserts at the 1st edge after rst_n falls and its flops take it
-        # at the next: it runs on in the clock of the fall and the one after it. It releases
-        # at the 2nd edge after rst_n rises. Clock 0 follows the 1st edge after the bring-up
-        # fall: the bridge runs on from its random initial state, which nothing predicts.
-        out_of_reset = self.high_clocks >= 2  # released at the edge that began this clock
         self.high_clocks = self.high_clocks + 1 if fields["rst_n"] else 0
-        if out_of_reset and not fields["rst_n"]:
-            self.bridge_run_on = 2
-        if self.bridge_run_on:
-            self.bridge_run_on -= 1
-        elif self.high_clocks <= 2:
-            self.bridge.reset()
-            if self.clock > 0 and (fields["field_strobe"] or fields["scrub_write"]
-                                   or fields["scrub_read"]):
-                raise BenchError(f"{where}: a bridge strobe in reset")
+        if not self.system_known:
+            self.bridge.reset()  # its flops are unknown before the first edge in reset
             return
+        if self.reset_edge_before:
+            # The bridge took its reset at the edge that began this clock. While the edge
+            # that ends it is in reset too, nothing of this clock is taken: no strobe.
+            self.bridge.reset()
+            if self.system_rst:
+                if fields["field_strobe"] or fields["scrub_write"] or fields["scrub_read"]:
+                    raise BenchError(f"{where}: a bridge strobe in reset")
+                return
         if (self.bridge.state == "IDLE" and not self.bridge.status_lost_next
                 and not fields["write_event"] >> self.bridge.cmd_index & 1):
             # IDLE without a CMD event stays IDLE and drives nothing.
@@ -499,7 +518,7 @@ class ScrubSystemEnv:
     def _record(self, clock, fields):
         self.counts.clocks += 1
         self.counts.running_clocks += fields["core_running"]
-        if fields["pass_done"]:
+        if fields["pass_done"] and self.scrub_known:
             self.pass_done_clocks.append(clock)
         if self.high_clocks > 2:
             # Out of reset: every change of these pins.
@@ -524,11 +543,14 @@ class ScrubSystemEnv:
         self.cpu_mmio_writes = {}  # register -> Q4 clock of the CPU's last write
 
     def _isa_clock(self, clock, fields, where):
-        if not fields["rst_n"]:
-            if self.slot is not None:
-                self.cuts.append(Cut(clock, clock - self.slot.first + 1, "block reset"))
+        if not self.system_known or self.reset_edge_before:
+            # The sequencer took its reset at the edge that began this clock (it runs on up
+            # to that edge, the 2nd after rst_n falls): a slot in flight ended there.
+            if self.slot is not None and self.system_known:
+                self.cuts.append(Cut(clock - 1, clock - self.slot.first, "block reset"))
             self._isa_block_reset()
-            return
+            if not fields["rst_n"]:
+                return
         # The field port: a strobe's loss shows in the clock after it.
         if self.field_pending is not None:
             if not fields["field_lost"]:

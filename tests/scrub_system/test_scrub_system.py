@@ -385,9 +385,12 @@ async def stolen_read_cuts(dut):
 async def reset_in_stolen_read(env, phase, set_level, what):
     """rst_n (through set_level) falls at the falling edge inside the first (phase 3) or the
     second (phase 4) clock of the next stolen read, with the real sequencer on the other
-    side: in that clock the memory keeps the stolen read (the reset is no term of the
-    select), and from the first edge in reset it has the sequencer's address and read
-    enable (the model checks every clock; this checks those two by name)."""
+    side: the scrubber runs on up to the 2nd edge after the fall, at which its flops take
+    the reset, and the reset is no term of the select, so in the clock of the fall the
+    memory keeps the stolen read, in the next it follows the select rule (phase 3: the
+    read's second clock, A without the read enable; phase 4: the Q1 fetch), and from the
+    edge in reset on it has the sequencer's address and read enable (the model checks
+    every clock; this checks those three by name)."""
     seen = {}
 
     def watch(clock, fields):
@@ -398,28 +401,33 @@ async def reset_in_stolen_read(env, phase, set_level, what):
                                           scrub.tracker == rm.T_Q4 and scrub.first_ok):
                 seen.update(clock=clock + 1, addr=scrub.addr)
                 set_level(0)
-        elif clock in (seen["clock"], seen["clock"] + 1):
+        elif clock in range(seen["clock"], seen["clock"] + 3):
             seen[clock] = fields
 
     env.watchers.append(watch)
-    await env.wait_for(lambda: len(seen) == 4, 64, f"{what}: a stolen read", step=1)
+    await env.wait_for(lambda: len(seen) == 5, 64, f"{what}: a stolen read", step=1)
     env.watchers.remove(watch)
-    fall, after = seen[seen["clock"]], seen[seen["clock"] + 1]
+    fall, second, after = (seen[seen["clock"] + index] for index in range(3))
     where = f"{what} falling in Q{phase} of the stolen read of {seen['addr']:#05x}"
     held = (fall["mem_addr"], fall["mem_re"])
     if held != (seen["addr"], int(phase == 3)):
         raise BenchError(f"{where}: the memory had {held} in the clock of the fall")
+    wanted = (seen["addr"], 0) if phase == 3 else (second["rom_addr"], second["rom_re"])
+    if (second["mem_addr"], second["mem_re"]) != wanted:
+        raise BenchError(f"{where}: the memory had ({second['mem_addr']:#05x}, "
+                         f"{second['mem_re']}) in the clock before the edge in reset, the "
+                         f"select rule {wanted}")
     if (after["mem_addr"], after["mem_re"]) != (after["rom_addr"], after["rom_re"]):
         raise BenchError(f"{where}: the memory had ({after['mem_addr']:#05x}, "
-                         f"{after['mem_re']}) after the first edge in reset, the sequencer "
+                         f"{after['mem_re']}) after the edge in reset, the sequencer "
                          f"({after['rom_addr']:#05x}, {after['rom_re']})")
 
 
 @cocotb.test()
 async def reset_in_operation(dut):
     """A reset of the scrubber alone in the middle of a pass, falling inside the first clock
-    of a stolen read: the memory keeps that read to the end of its clock, then the
-    sequencer's values; the running program and its fetches are not disturbed (the shim
+    of a stolen read: the memory keeps that read through its two clocks, up to the edge in
+    reset, then the sequencer's values; the running program and its fetches are not disturbed (the shim
     is a wire through its reset), the registers are at their reset values and no pass runs
     (CONT = 0); then two resets of the whole system while running, the second falling
     inside the second clock of a stolen read: each time the program configures again and
