@@ -89,13 +89,21 @@ module rom_scrub_edges_formal #(
   assign shim_owns = (mem_addr != rom_addr) || (mem_re != rom_re);
 
 `ifdef COVER
-  // A clk rise resets every flop of the block when rst_n was low in the step
-  // before it (a flop takes the values of the step before its edge): the cover
-  // counts only after such an edge, so that it comes from a stolen read that
-  // the shim reached on its own, not from a free initial state.
+  // The block's reset from the pin (Reset conditioning): rst_n low clears the
+  // release flop at once; the next clk rise sets the reset flop; every flop of
+  // the block takes the reset at the rise after that (a flop takes the values
+  // of the step before its edge). The cover counts only after such an edge, so
+  // that it comes from a stolen read that the shim reached on its own, not from
+  // a free initial state.
+  logic low_since_rise = 1'b0;  // rst_n low in a step from the last clk rise on
+  logic reset_flop_set = 1'b0;  // the last clk rise set the reset flop
   logic reset_edge_seen = 1'b0;
   always @($global_clock) begin
-    reset_edge_seen <= reset_edge_seen || (past_valid && clk_rise && !past_rst_n);
+    low_since_rise <= !rst_n || (low_since_rise && !clk_rise);
+    if (past_valid && clk_rise) begin
+      reset_flop_set  <= low_since_rise;
+      reset_edge_seen <= reset_edge_seen || reset_flop_set;
+    end
   end
 `endif
 

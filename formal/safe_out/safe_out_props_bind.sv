@@ -7,6 +7,7 @@ bind overseer_safe_out safe_out_top_props #(
     .clk       (clk),
     .rst_n     (rst_n),
     .rst       (rst),
+    .gate_rst  (gate_rst),
     .safe_req_n(safe_req_n),
     .safe_state(safe_state),
     .out_drive (out_drive)
