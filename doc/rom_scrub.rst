@@ -685,9 +685,10 @@ phase, HALT, STEP, a fault and RUN right after a halt, with the cut words
 re-read; PROG_WRITE aborting a pass (MODIFIED, restart at START) and
 WRITE_LOCKED; LEARN, LOCK, single and continuous passes with gaps 0, 1 and
 more; the self-test; RANGE_ERR; atomic reads of RESULT and PASS_COUNT;
-reset in operation, ``rst_n`` falling inside both clocks of a stolen read
-with the memory pins checked to hold until the next edge; throughput,
-measured.
+reset in operation, ``rst_n`` falling in the Q2 before a stolen read and
+inside both its clocks, with the memory pins checked to move only at edges
+and to follow the select rule up to the edge at which the reset is taken;
+throughput, measured.
 
 Known issues
 ============

@@ -388,12 +388,14 @@ bench                           level and parameters          checks
                                                               RANGE_ERR; continuous passes with gaps; SINGLE and
                                                               DONE; LEARN, match and mismatch; LOCK; a program
                                                               load aborting a pass; the self-test; atomic reads;
-                                                              reset in operation, ``rst_n`` falling in the first
-                                                              and the second clock of a stolen read; ``rst_n``
-                                                              falling at seven points inside each of those
-                                                              clocks, the memory pins (from value-change times)
-                                                              held between edges and given back at the first
-                                                              edge in reset; PASS_COUNT wrap; every clock
+                                                              reset in operation, ``rst_n`` falling in the Q2
+                                                              before a stolen read and in its first and second
+                                                              clock; ``rst_n`` falling at seven points inside
+                                                              each of those two clocks, the memory pins (from
+                                                              value-change times) held between edges, following
+                                                              the select rule up to the edge in reset (the 2nd
+                                                              after the fall) and given back at it; PASS_COUNT
+                                                              wrap; every clock
                                                               against the model and the pass-through rules
 ``rom_scrub_random_*``          MEM_SYNC 0 (async) and 1      random sequencer and register traffic with soft
                                 (sync)                        errors, LEARN, SELFTEST, LOCK and block resets;
@@ -991,10 +993,10 @@ the bound-checker assertions that restate them as concurrent SVA.
        ``SAFE_VALUE`` = 0xA5, ``FAULT_INPUTS`` = 2
      - k-induction, depth 6; cover, depth 40
      - every output at its safe value in the safe state and while
-       ``safe_req_n`` or the reset forces it; no exit while a cause is active
-       and none but by the unlock, which comes only from the second key byte
-       written while ARMED, in the safe state, settled, with ACTIVE = 0; ARMED
-       only in the safe state; ACTIVE equals the causes restated by
+       ``safe_req_n`` or the gates' reset forces it; no exit while a cause is
+       active and none but by the unlock, which comes only from the second key
+       byte written while ARMED, in the safe state, settled, with ACTIVE = 0;
+       ARMED only in the safe state; ACTIVE equals the causes restated by
        ``safe_out_cause_ref``; CAUSE bit 7 = (FAULT_CAUSE /= 0). The capture
        flop: 1 in every step with ``safe_req_n`` = 0, falls only after a clock
        with its clear (the safe state holds SAFE_REQ and the synchronizer shows
