@@ -146,13 +146,16 @@ class RegPortEnv:
 
     async def reset_pulse(self, clocks=None):
         """Reset in operation: rst_n low for `clocks` clocks (RESET_CLOCKS when not given),
-        from this clock on (it falls at this clock's falling edge, so the edge that ends it
-        is the first reset edge)."""
+        from this clock on. It falls at this clock's falling edge, so the reset
+        synchronizer's output rises at the edge that ends this clock (Reset conditioning),
+        which the block still runs through with the pins as they are; the edge that ends
+        the next clock is the first reset edge."""
         if clocks is None:
             clocks = self.RESET_CLOCKS
         await self._drop_strobes()
         self.dut.rst_n.value = 0
-        for _ in range(clocks):
+        self._model_clocks(1)
+        for _ in range(clocks - 1):
             self._model_reset_clock()
         await Timer(clocks * CLK_PERIOD, unit="ps")
         await self.release_reset()
