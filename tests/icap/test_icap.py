@@ -448,8 +448,9 @@ async def counter_wrap(dut):
 @cocotb.test()
 async def reset_in_operation(dut):
     """rst_n pulses with captures held, irq high, a debounce run under way and a pin held
-    high: irq falls at the first edge, every register reads its reset value, the run is
-    lost, the held pin makes no event, and the block works again once configured."""
+    high: the block runs on through the 1st edge after rst_n falls and irq falls at the
+    2nd, every register reads its reset value, the run is lost, the held pin makes no
+    event, and the block works again once configured."""
     env = await fresh(dut, cocotb.RANDOM_SEED + 8)
     rng = env.rng
     model = env.model
@@ -468,8 +469,10 @@ async def reset_in_operation(dut):
         reset_clock = env.clock_index
         await env.reset_pulse(pulse_clocks)
         await env.check_irq()
-        assert env.irq_at(reset_clock) != 0 and all(
-            env.irq_at(clock) == 0 for clock in range(reset_clock + 1, env.clock_index))
+        # rst_n falls in clock reset_clock; the edges that end it and the next clock are
+        # the 1st and 2nd after the fall.
+        assert env.irq_at(reset_clock) != 0 and env.irq_at(reset_clock + 1) != 0 and all(
+            env.irq_at(clock) == 0 for clock in range(reset_clock + 2, env.clock_index))
         await check_reset_values(env)
         await env.idle(10)
         assert await env.read(im.REG_LEVEL) == env.pins

@@ -597,8 +597,9 @@ async def check_all_reset_values(env):
 async def reset_with_fifo(dut):
     """rst_n pulses with the FIFO full, EVENT_LOST counting, an entry latched, EVENT_MASK
     and TIME_SET set and TIME loaded high, one of them in the middle of the read sequence:
-    event_irq falls at the first edge, every register reads its reset value (EVENT_0 0x00
-    whatever the storage holds, TIME counting from 0), and the FIFO works again."""
+    event_irq falls at the 2nd edge after rst_n falls (the block runs on through the 1st),
+    every register reads its reset value (EVENT_0 0x00 whatever the storage holds, TIME
+    counting from 0), and the FIFO works again."""
     env = await fresh(dut, cocotb.RANDOM_SEED + 27)
     model = env.model
     for pulse_clocks in (1, 3):
@@ -613,9 +614,12 @@ async def reset_with_fifo(dut):
         reset_clock = env.clock_index
         await env.reset_pulse(pulse_clocks)
         await env.check_irq()
-        assert env.irq_at(reset_clock, event=True) == 1 and all(
+        # rst_n falls in clock reset_clock; the edges that end it and the next clock are
+        # the 1st and 2nd after the fall.
+        assert env.irq_at(reset_clock, event=True) == 1 and env.irq_at(
+            reset_clock + 1, event=True) == 1 and all(
             env.irq_at(clock, event=True) == 0
-            for clock in range(reset_clock + 1, env.clock_index))
+            for clock in range(reset_clock + 2, env.clock_index))
         assert model.time < 10
         assert await read_time(env) < 16
         await check_all_reset_values(env)
