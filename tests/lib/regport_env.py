@@ -32,8 +32,9 @@ def now_ps():
 
 async def reset_before_clock(rst_n):
     """A real falling edge of rst_n before the first clock edge, so that the reset
-    synchronizer asserts at once whatever the random initial state of its flops; returns
-    the time at which the clock may start."""
+    synchronizer's release flop is cleared whatever its random initial state and the
+    reset asserts at the first clock edge (Reset conditioning); returns the time at which
+    the clock may start."""
     rst_n.value = 0
     await Timer(1, unit="ns")
     rst_n.value = 1
