@@ -1,8 +1,9 @@
 """Clock-level model of lockstep_cmp, written from the specification's Lockstep comparator
-chapter: the three reset conditioners, the enable rule, both sides registered on entry
-(the master DELAY + 1 clocks, the shadow one), the group compare with the self-test's
-injection, the error latch and syndrome, the self-test's pass, fail and abandon paths, and
-the register map.
+chapter: the three reset conditioners (the comparator's and the master's plain, the copy
+of the shadow's asserted at once), the enable rule, the master side through DELAY clocks of
+delay and the shadow side compared in its own clock, the group compare with the
+self-test's injection, the error latch and syndrome, the self-test's pass, fail and abandon
+paths, and the register map.
 
 One call of LockstepCmpModel.clock() is one clock: it takes the pin levels and data that
 hold at the edge ending the clock, returns what the outputs show in that clock, then
@@ -85,14 +86,20 @@ def pack_widths(widths):
 
 
 class ResetConditioner:
-    """A reset_sync seen clock by clock: active in a clock when its pin is low at the edge
-    ending it or was low at one of the two edges before."""
+    """A reset_sync seen clock by clock (Reset conditioning in Companion blocks), as its
+    reset holds at the edge ending a clock. Plain: a flop of the clock, active in a clock
+    when its pin was low in one of the two clocks before, so a pin that falls inside
+    clock c gives the reset from clock c + 1 and the domain's flops take it at the edge
+    ending c + 1. at_once (ASSERT_AT_ONCE = 1): also active in the clock in which the pin
+    is low. Both release in the same clock, the second after the pin rises."""
 
-    def __init__(self):
-        self.history = [0] * (RESET_SYNC_CLOCKS + 1)  # pin levels, newest last
+    def __init__(self, at_once=False):
+        self.at_once = at_once
+        self.history = [0] * RESET_SYNC_CLOCKS  # pin levels of the last clocks, newest last
 
     def active(self, pin):
-        return not (pin and all(self.history[-RESET_SYNC_CLOCKS:]))
+        released = all(self.history) and (pin or not self.at_once)
+        return not released
 
     def push(self, pin):
         self.history = self.history[1:] + [pin]
@@ -124,17 +131,15 @@ class LockstepCmpModel:
         self.bit_group = [group for group, width in enumerate(widths) for _ in range(width)]
         self.cmp_reset = ResetConditioner()
         self.master_reset = ResetConditioner()
-        self.shadow_reset = ResetConditioner()
-        # Comparator or master reset active at the edges ending the last DELAY + 1
-        # clocks, newest last, and the shadow's at the edge ending the last clock: the
-        # enable rule looks at edges only, so a reset that asserts inside clock c still
-        # leaves clock c compared.
-        self.blocked = [True] * (delay + 1)
+        self.shadow_reset = ResetConditioner(at_once=True)
+        # Comparator or master reset active at the edges ending the last DELAY clocks,
+        # newest last, and the copy of the shadow's at the edge ending the last clock:
+        # the enable rule looks at edges only.
+        self.blocked = [True] * delay
         self.shadow_blocked = True
-        # The operands' registers on entry: master_data of the last DELAY + 1 clocks
-        # (oldest first) and shadow_data of the last clock.
-        self.master_line = [None] * (delay + 1)
-        self.shadow_q = None
+        # The delay line: master_data of the last DELAY clocks, oldest first. The shadow
+        # word is compared in its own clock.
+        self.master_line = [None] * delay
         self.known = False
         # A planted fault on the groups' mismatch signals (a bench forces the net): groups
         # whose mismatch reads 0 whatever the operands, and groups whose mismatch reads 1.
@@ -189,19 +194,19 @@ class LockstepCmpModel:
         comparing = int(not any(self.blocked) and not self.shadow_blocked)
         self.comparing = comparing
         master_q = self.master_line[0]
-        shadow_q = self.shadow_q
+        shadow_operand = shadow_data
         injected_group = None
         if self.known and self.st_busy and not self.st_clean:
             # The injection: master operand 0, shadow operand 1 on the walked bit.
             bit = 1 << self.st_bit
             injected_group = self.group_of_bit(self.st_bit)
             master_q = None if master_q is None else master_q & ~bit
-            shadow_q = None if shadow_q is None else shadow_q | bit
+            shadow_operand = None if shadow_operand is None else shadow_operand | bit
         mismatch = 0
         if comparing:
-            if master_q is None or shadow_q is None:
+            if master_q is None or shadow_operand is None:
                 raise AssertionError("model: compared an operand from before the first clock")
-            mismatch = self.group_differences(master_q, shadow_q)
+            mismatch = self.group_differences(master_q, shadow_operand)
         mismatch = (mismatch & ~self.stuck_zero) | self.stuck_one
         real = mismatch if injected_group is None else mismatch & ~(1 << injected_group)
         rdata = 0
@@ -234,7 +239,6 @@ class LockstepCmpModel:
         self.blocked = self.blocked[1:] + [blocked_now]
         self.shadow_blocked = shadow_active
         self.master_line = self.master_line[1:] + [master_data]
-        self.shadow_q = shadow_data
         self.cmp_reset.push(rst_n)
         self.master_reset.push(master_rst_n)
         self.shadow_reset.push(shadow_rst_n)
