@@ -54,7 +54,10 @@ class CmpEnv:
 
     async def start(self):
         """Every reset pin low with a real falling edge before the first clock edge, so
-        that the reset conditioners are cleared whatever their initial state."""
+        that the reset conditioners' release flops are cleared whatever their initial
+        state, and a rising edge of clk with the pins low before the first modelled clock:
+        a conditioned reset is a flop of clk, 1 from the first edge after its pin falls,
+        so the model's first clock is one in which every conditioned reset is 1."""
         dut = self.dut
         self.drive_port(0, 0, 0, 0)
         dut.master_data.value = 0
@@ -64,6 +67,7 @@ class CmpEnv:
                 getattr(dut, name).value = level
             await Timer(1, unit="ns")
         Clock(dut.clk, CLOCK_PS, unit="ps", impl="gpi").start(start_high=False)
+        await RisingEdge(dut.clk)
         await self.idle(4)
 
     def drive_port(self, write, read, addr, wdata):
@@ -174,10 +178,19 @@ class CmpEnv:
             self.pins[name] = 0
         await self.idle(clocks)
 
+    def reset_pending(self):
+        """A reset pin was low in one of the last two clocks: its conditioned reset may be
+        still to come (a plain reset_sync asserts in the clock after the fall) or still
+        on, so COMPARING will fall or stay 0."""
+        model = self.model
+        return not all(all(conditioner.history) for conditioner in
+                       (model.cmp_reset, model.master_reset, model.shadow_reset))
+
     async def until_comparing(self, limit=64):
-        """Clocks of STATUS reads until COMPARING = 1."""
+        """Clocks of STATUS reads until COMPARING = 1 with no reset pending: after a reset
+        pulse, the comparison that follows it."""
         for _ in range(limit):
-            if await self.status() & lm.STATUS_COMPARING:
+            if await self.status() & lm.STATUS_COMPARING and not self.reset_pending():
                 return
         raise AssertionError("COMPARING never rose")
 
