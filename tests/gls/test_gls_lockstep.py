@@ -1,7 +1,7 @@
 """Gate-level test of lockstep_cmp's synthesized netlist (Icarus, the kit's cell models):
 started from X, the error outputs and the read data are known in the clocks after the
 resets are released; then the register map's ID, a one-clock difference in one group (the
-error, its latency of 2 clocks from a shadow difference, and its syndrome) and, after a
+error, its latency of 1 clock from a shadow difference, and its syndrome) and, after a
 comparator reset, a self-test that passes, every output compared with the clock-level
 model of tests/model/lockstep_model.py in every clock (CmpEnv of the unit bench)."""
 
@@ -55,12 +55,11 @@ async def test_gate_level_lockstep(dut):
 
     group, bit = 2, 5
     await env.idle(3)
-    await env.clock(shadow=env.lagged_master() ^ (1 << (env.model.offsets[group] + bit)))
-    # The shadow word is compared in the next clock and latched at the edge ending it.
+    # The shadow word is compared in its own clock and latched at the edge ending it.
+    outputs = await env.clock(shadow=env.lagged_master() ^ (1 << (env.model.offsets[group] + bit)))
+    assert not outputs.lockstep_error, "error in the clock of the difference"
     outputs = await env.clock()
-    assert not outputs.lockstep_error, "error one clock after the difference"
-    outputs = await env.clock()
-    assert outputs.lockstep_error, "no error two clocks after the difference"
+    assert outputs.lockstep_error, "no error one clock after the difference"
     assert await env.read(lm.REG_SYNDROME) == 1 << group
 
     env.pins["rst_n"] = 0

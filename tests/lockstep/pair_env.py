@@ -59,8 +59,8 @@ class PairEnv(TopEnv):
                 if self.FAIL_ON_MISMATCH:
                     raise AssertionError(
                         f"lockstep_error rose at {now_ps()} ps (clock {clock_index(now_ps())}): "
-                        "the copies differed (a shadow output 2 clocks before, a master "
-                        "output DELAY + 2)")
+                        "the copies differed (a shadow output 1 clock before, a master "
+                        "output DELAY + 1)")
 
     def side(self, name):
         return getattr(self.dut.u_pair, name)
@@ -135,13 +135,17 @@ class PairEnv(TopEnv):
         cocotb.start_soon(shadow_later())
 
     # --- the comparator's register port -------------------------------------------
-    async def port_sequence(self, accesses):
+    async def port_sequence(self, accesses, actions=None):
         """Register-port accesses in consecutive clocks from the next falling edge, each
-        (write, read, addr, wdata); returns rdata of each clock."""
+        (write, read, addr, wdata); returns rdata of each clock. actions: {index: function}
+        called at the falling edge of access index, before the access is driven."""
         dut = self.dut
         values = []
-        for write, read, addr, wdata in accesses:
+        actions = actions or {}
+        for index, (write, read, addr, wdata) in enumerate(accesses):
             await FallingEdge(dut.clk)
+            if index in actions:
+                actions[index]()
             dut.reg_write.value = write
             dut.reg_read.value = read
             dut.reg_addr.value = addr

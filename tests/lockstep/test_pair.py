@@ -19,6 +19,11 @@ TOTAL_WIDTH = sum(lm.PAIR_WIDTHS)
 # 5 + DELAY, compared from the clock after it) with the pin driven between edges.
 FIRST_COMPARED_EDGE = 5 + DELAY
 CMP_REGISTER_PORT_EDGE = 4
+# Compared clocks from the clock in which rst_n falls (between edges): the pair's
+# reset_sync asserts pair_rst_n at the 1st edge after the fall, and the comparator's
+# copy of the shadow's reset input, asserted at once, is first 1 at the edge after that;
+# the master's copy, a plain reset_sync, one edge later still.
+COMPARED_AFTER_FALL = 2
 
 
 @cocotb.test()
@@ -158,11 +163,15 @@ async def test_selftest(dut):
 # ---------------------------------------------------------------------------
 @cocotb.test()
 async def test_reset_in_operation(dut):
-    """rst_n pulsed at random times while a program runs and a frame is on the line: the
-    comparator's register port answers from the clock after edge 4, COMPARING rises in
-    the clock after edge 5 + DELAY exactly, no mismatch before or after, and the pair
-    then works as the frame model says from the reset state, halted or (boot strap low)
-    running from 0x000."""
+    """rst_n pulsed at random times while a program runs and a frame is on the line, for 1
+    to 7 clocks: in the trials without a cut request the clock of the fall and the next
+    are still compared and COMPARING is 0 from the 2nd edge after the fall (the shadow's
+    reset input falls at the 1st, its copy in the comparator is first 1 at the next),
+    with no mismatch while the copies enter reset; after the release the comparator's
+    register port answers from the clock after edge 4, COMPARING rises in the clock after
+    edge 5 + DELAY exactly, no mismatch before or after, and the pair then works as the
+    frame model says from the reset state, halted or (boot strap low) running from
+    0x000."""
     env = await started(dut, seed=206)
     rng = env.rng
     await FallingEdge(dut.clk)
@@ -183,11 +192,26 @@ async def test_reset_in_operation(dut):
                                                bytes([fm.SfrMmioFirst, 0x11])))
             await env.bit_times(rng.uniform(2, 30))
             env.source.clear()
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 0
-        dut.boot_halt.value = boot_halt
+
+        def fall():
+            dut.rst_n.value = 0
+            dut.boot_halt.value = boot_halt
+        if trial % 2 == 0:
+            # STATUS in the clock before the fall, the clock of the fall and the clocks
+            # after it; the pin low for 4 to 7 clocks.
+            around = await env.port_sequence(
+                [(0, 1, lm.REG_STATUS, 0)] * (COMPARED_AFTER_FALL + 3), actions={1: fall})
+            comparing = [status & lm.STATUS_COMPARING for status in around]
+            expected = [lm.STATUS_COMPARING] * (1 + COMPARED_AFTER_FALL) + [0, 0]
+            assert comparing == expected, f"trial {trial}: STATUS around the fall {around}"
+            env.assert_no_error(f"trial {trial} at the fall")
+            await ClockCycles(dut.clk, rng.randrange(0, 4))
+        else:
+            # A short pulse: the pin low for 1 to 5 clocks.
+            await FallingEdge(dut.clk)
+            fall()
+            await ClockCycles(dut.clk, rng.randrange(1, 6))
         env.model.boot_halt = bool(boot_halt)
-        await ClockCycles(dut.clk, rng.randrange(1, 6))
         await env.source.wait()
         dut.host_txd.value = 1
         await FallingEdge(dut.clk)

@@ -1,9 +1,10 @@
 """Faults planted in the copies of overseer_seq_lockstep (a flop deposited with one bit
 inverted, an output held by a force), in every compare group, in the shadow and in the
-master: detected within the specification's latency (lockstep_error from 2 clocks after
-a shadow difference, DELAY + 2 after a master difference) with that group's syndrome. A planted fault breaks the faulted copy's
-own invariants, so this bench is built without the copies' bound checkers; the
-comparator's and the pair's checkers are on."""
+master: detected within the specification's latency (lockstep_error from 1 clock after a
+shadow difference, DELAY + 1 after a master difference; the requirement: within DELAY + 1)
+with that group's syndrome. A planted fault breaks the faulted copy's own invariants, so
+this bench is built without the copies' bound checkers; the comparator's and the pair's
+checkers are on."""
 
 import cocotb
 from cocotb.triggers import ClockCycles, ValueChange
@@ -20,11 +21,14 @@ FLOP_BITS = {lm.GROUP_ROM_BUS: 11, lm.GROUP_UART: 1, lm.GROUP_MMIO_VALUE: 80,
 
 @cocotb.test()
 async def test_flop_faults(dut):
-    """One flop inverted (deposited just after an edge, at a random time) in the shadow and
-    in the master, in each group, with the core running: lockstep_error after 2 clocks
-    (shadow) and DELAY + 2 clocks (master), the syndrome naming that group only."""
+    """One flop inverted (deposited in the middle of a clock, at a random time) in the
+    shadow and in the master, in each group, with the core running: lockstep_error from
+    the clock after (shadow) and DELAY + 1 clocks after (master), within the requirement's
+    DELAY + 1, the syndrome naming that group only. The latencies are printed, then
+    checked."""
     env = await started(dut, seed=203)
     rng = env.rng
+    bound = DELAY + 1
     latencies = {}
     for side in ("u_shadow", "u_master"):
         for group in range(len(lm.PAIR_GROUPS)):
@@ -32,16 +36,25 @@ async def test_flop_faults(dut):
             await ClockCycles(dut.clk, rng.randrange(4, 200))
             await env.flip_flop(side, group, rng.randrange(FLOP_BITS[group]))
             latency = await env.clocks_to_error(DELAY + 4)
-            expected = 2 if side == "u_shadow" else DELAY + 2
             name = lm.PAIR_GROUPS[group][0]
-            assert latency == expected, f"{side} {name}: error after {latency} clocks"
+            latencies[(side, name)] = latency
             syndrome = await env.reg_read(lm.REG_SYNDROME)
             assert syndrome == syndrome_of(group), f"{side} {name}: syndrome {syndrome:#04x}"
             status = await env.reg_read(lm.REG_STATUS)
             assert status & lm.STATUS_ERROR and not status & lm.STATUS_ST_ERROR
-            latencies[(side, name)] = latency
             await recover(env)
-    dut._log.info("fault latencies (clocks): %s", latencies)
+    for side in ("u_shadow", "u_master"):
+        figures = ", ".join(f"{name} {latencies[(side, name)]}" for name, _ in lm.PAIR_GROUPS)
+        print(f"FIGURE lockstep_pair single-flop fault latency, {side[2:]}, DELAY {DELAY}: "
+              f"{figures} clocks (limit DELAY + 1 = {bound})")
+    # The requirement's bound first, then the specification's latencies exactly.
+    for (side, name), latency in latencies.items():
+        assert latency is not None and latency <= bound, (
+            f"{side} {name}: error after {latency} clocks, the requirement's bound is "
+            f"DELAY + 1 = {bound}")
+    for (side, name), latency in latencies.items():
+        expected = 1 if side == "u_shadow" else DELAY + 1
+        assert latency == expected, f"{side} {name}: error after {latency} clocks"
 
 
 async def first_change(signal):
@@ -79,20 +92,20 @@ async def stuck_case(env, name, handle, frame, watched, expected_latency, group)
 @cocotb.test()
 async def test_stuck_outputs(dut):
     """Outputs held by a force at their present value while they should move: the shadow's
-    UART line (lockstep_error DELAY + 2 clocks after the master's response starts), the
-    shadow's MMIO registers under a host MMIO_WRITE (DELAY + 2 clocks after the master's
-    pins change), the master's UART line (two clocks after the shadow's start bit; the
+    UART line (lockstep_error DELAY + 1 clocks after the master's response starts), the
+    shadow's MMIO registers under a host MMIO_WRITE (DELAY + 1 clocks after the master's
+    pins change), the master's UART line (one clock after the shadow's start bit; the
     host gets no answer)."""
     env = await started(dut, seed=204)
     shadow = env.side("u_shadow")
     master = env.side("u_master")
     await stuck_case(env, "shadow UART", shadow.u_uart_tx.line_q,
-                     fm.request(fm.CmdInfo, env.next_seq()), dut.uart_txd, DELAY + 2,
+                     fm.request(fm.CmdInfo, env.next_seq()), dut.uart_txd, DELAY + 1,
                      lm.GROUP_UART)
     index = fm.SfrMmioFirst + env.rng.randrange(fm.MmioCount)
     await stuck_case(env, "shadow MMIO", shadow.u_mmio_regs.register_q,
                      fm.request(fm.CmdMmioWrite, env.next_seq(), bytes([index, 0xA5])),
-                     dut.mmio_value, DELAY + 2, lm.GROUP_MMIO_VALUE)
+                     dut.mmio_value, DELAY + 1, lm.GROUP_MMIO_VALUE)
     await stuck_case(env, "master UART", master.u_uart_tx.line_q,
-                     fm.request(fm.CmdInfo, env.next_seq()), shadow.uart_txd, 2,
+                     fm.request(fm.CmdInfo, env.next_seq()), shadow.uart_txd, 1,
                      lm.GROUP_UART)
