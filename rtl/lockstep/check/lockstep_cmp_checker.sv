@@ -1,8 +1,8 @@
-// lockstep_cmp_checker: the operands' registers on entry, the enable rule,
-// the error latch and its syndrome, and the self-test's injection, timing and
-// verdict, as the specification states them; COMPARING and the latched status
-// change only at clk edges. The first edge, which may come before reset, is
-// not checked.
+// lockstep_cmp_checker: the operands (the master through DELAY clocks, the
+// shadow in its own clock), the enable rule, the error latch and its syndrome,
+// and the self-test's injection, timing and verdict, as the specification
+// states them; COMPARING and the latched status change only at clk edges. The
+// first edge, which may come before reset, is not checked.
 module lockstep_cmp_checker
   import lockstep_pkg::*;
 #(
@@ -15,8 +15,8 @@ module lockstep_cmp_checker
     input logic                   rst,
     input logic [TOTAL_WIDTH-1:0] master_data,
     input logic [TOTAL_WIDTH-1:0] shadow_data,
-    input logic [TOTAL_WIDTH-1:0] master_q,
-    input logic [TOTAL_WIDTH-1:0] shadow_q,
+    input logic [TOTAL_WIDTH-1:0] master_q,        // the compare's operands
+    input logic [TOTAL_WIDTH-1:0] shadow_operand,
     input logic                   master_rst,
     input logic                   shadow_rst,
     input logic                   comparing,
@@ -34,9 +34,9 @@ module lockstep_cmp_checker
     input logic [     GROUPS-1:0] st_syndrome
 );
 
-  // Clocks by which the master operand lags master_data; the shadow operand
-  // lags shadow_data by one, so the master side is DELAY clocks behind.
-  localparam int unsigned MasterLag = DELAY + 1;
+  // Clocks by which the master operand lags master_data; the shadow operand is
+  // shadow_data of its own clock.
+  localparam int unsigned MasterLag = DELAY;
 
   // Consecutive edges before this clock at which neither the comparator's nor
   // the master's conditioned reset was 1, and the shadow's at the last edge: the
@@ -74,19 +74,18 @@ module lockstep_cmp_checker
   assign injecting     = st_busy && !busy_clocks[0];
   assign st_miss       = injecting && comparing && ((detected & expected) == '0);
 
-  // Both sides registered on entry: in clock c the compare sees master_data of
-  // clock c - DELAY - 1 and shadow_data of clock c - 1, so a shadow difference
-  // in clock c raises lockstep_error from c + 2 and a master difference from
-  // c + DELAY + 2 (with a_error_rises).
+  // In clock c the compare sees master_data of clock c - DELAY and shadow_data
+  // of clock c, so a shadow difference in clock c raises lockstep_error from
+  // c + 1 and a master difference from c + DELAY + 1 (with a_error_rises).
   a_master_operand :
   assert property (@(posedge clk) disable iff (!history_valid) master_q == $past(
       master_data, MasterLag
   ))
-  else $error("lockstep_cmp: the master operand is not master_data of DELAY + 1 clocks before");
+  else $error("lockstep_cmp: the master operand is not master_data of DELAY clocks before");
 
   a_shadow_operand :
-  assert property (@(posedge clk) disable iff (!history_valid) shadow_q == $past(shadow_data))
-  else $error("lockstep_cmp: the shadow operand is not shadow_data of the clock before");
+  assert property (@(posedge clk) disable iff (!started) shadow_operand == shadow_data)
+  else $error("lockstep_cmp: the shadow operand is not shadow_data of its own clock");
 
   a_enable_rule :
   assert property (@(posedge clk) disable iff (!history_valid)
