@@ -1,7 +1,8 @@
 // lockstep_selftest_props: the self-test's injection as immediate assertions
 // for SymbiYosys, bound into lockstep_selftest: one injected bit in each
 // injection clock, inside the group the counter expects, none in any other
-// clock, and the counters in range.
+// clock, and the counters in range; checked once the reset has been 1 at an
+// edge (before that the flops hold their initial values).
 module lockstep_selftest_props
   import lockstep_pkg::*;
 #(
@@ -9,6 +10,7 @@ module lockstep_selftest_props
     parameter group_widths_t GROUP_WIDTHS = DefaultGroupWidths,
     parameter int unsigned   TOTAL_WIDTH  = 32
 ) (
+    input logic                      clk,
     input logic                      rst,
     input logic                      busy_q,
     input logic                      inject_q,
@@ -18,18 +20,29 @@ module lockstep_selftest_props
     input logic [        GROUPS-1:0] expected
 );
 
+  logic reset_taken = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_taken <= 1'b1;
+    end
+  end
+
+  assign checking = reset_taken && !rst;
+
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     localparam int unsigned Offset = group_offset(GROUP_WIDTHS, g);
     localparam int unsigned Width = int'(GROUP_WIDTHS[g]);
     always_comb begin
-      if (!rst && busy_q && inject_q && expected[g]) begin
+      if (checking && busy_q && inject_q && expected[g]) begin
         a_injection_in_group : assert (mask[Offset+:Width] != '0);
       end
     end
   end
 
   always_comb begin
-    if (!rst) begin
+    if (checking) begin
       if (busy_q) begin
         a_counters_in_range : assert (group_q < GROUPS && bit_q < GROUP_WIDTHS[group_q]);
       end

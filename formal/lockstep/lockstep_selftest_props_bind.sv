@@ -4,6 +4,7 @@ bind lockstep_selftest lockstep_selftest_props #(
     .GROUP_WIDTHS(GROUP_WIDTHS),
     .TOTAL_WIDTH (lockstep_pkg::total_width(GROUP_WIDTHS, GROUPS))
 ) u_lockstep_selftest_props (
+    .clk     (clk),
     .rst     (rst),
     .busy_q  (busy_q),
     .inject_q(inject_q),
