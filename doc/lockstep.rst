@@ -448,10 +448,11 @@ Checkers and formal
 ``lockstep_cmp_checker`` (bound to ``lockstep_cmp``) and
 ``reg_port_checker`` assert, among others:
 
-* the operands: ``master_q`` is ``master_data`` of ``DELAY`` clocks
-  earlier, and ``shadow_data`` is compared in its own clock (with the next
-  bullet: ``lockstep_error`` from clock c + 1 after a shadow difference in
-  clock c, from c + ``DELAY`` + 1 after a master difference);
+* the operands of the compare: ``master_q`` is ``master_data`` of ``DELAY``
+  clocks earlier, and the shadow operand is ``shadow_data`` of the same
+  clock (with the next bullet: ``lockstep_error`` from clock c + 1 after a
+  shadow difference in clock c, from c + ``DELAY`` + 1 after a master
+  difference);
 * ERROR rises exactly when the real mismatch of the previous clock is not 0,
   SYNDROME takes it then, and neither changes afterwards until ``rst_n``;
 * COMPARING follows the enable rule above;
@@ -471,29 +472,44 @@ the shadow's reset input follows the rule above.
 SymbiYosys proves on ``lockstep_cmp`` with its delay line
 (``formal/lockstep``, k-induction, complete), for two configurations (groups
 of 3, 1 and 4 bits with ``DELAY`` = 5; the pair's five groups with ``DELAY``
-= 2). The harness asserts every reset in the first clock and leaves the
-register port, ``rst_n``, ``master_rst_n`` and ``master_data`` free
-afterwards; it drives ``shadow_rst_n`` with ``master_rst_n`` delayed by
-``DELAY`` and with a free reset of the shadow alone, and constrains
-``shadow_data`` to equal ``master_data`` of ``DELAY`` clocks earlier whenever
-the master was out of reset in that clock and the shadow's conditioned reset
-is 0 in this one (free otherwise: the shadow's own ``reset_sync`` may put its
-reset values on ``shadow_data`` in the clock in which the comparator's
-``shadow_rst_n`` falls). Proved: ``lockstep_error`` and ``selftest_error``
-never rise; STATUS.COMPARING, read through the register port, follows the
-enable rule (written in the harness from this chapter); in each injection
-clock exactly one bit is injected, inside the expected group, none in any
-other clock, and the self-test counters stay in range. The same properties
-are concurrent assertions in the checker. Both proofs were also run on copies
-with one planted fault each (master delay one clock short, the shadow
-register removed, the injected group not excluded from the real mismatch, no
-forced difference, a missing injection of the first bit and of the last bit,
-a verdict that ignores the detection, injection in the clean clocks, the
-enable one clock early, the enable ignoring the shadow's flag, the shadow's
-flag ignoring its reset, the enable with terms of the resets, the counter
-ignoring the master's or the comparator's reset). Each failed with a
-counterexample, except the missing injection of the last bit, which
-k-induction leaves undecided at both depths (not proved).
+= 2), each in two tasks. The harness asserts every reset in the first clock,
+leaves the register port, ``rst_n``, ``master_rst_n`` and ``master_data``
+free afterwards, and checks from the third clock (a plain ``reset_sync``
+reaches the flops at the 2nd edge); it drives ``shadow_rst_n`` with
+``master_rst_n`` delayed by ``DELAY`` and with a free reset of the shadow
+alone, and writes each reset's conditioning from `Reset conditioning`_ in
+Companion blocks (plain for the comparator and the master, asserted at once
+for the copy of the shadow's). Task ``equal`` constrains ``shadow_data`` to
+equal ``master_data`` of ``DELAY`` clocks earlier whenever the master's
+plain conditioned reset was 0 in that clock and a plain conditioned reset of
+the shadow's pin is 0 in this one (free otherwise: from the clock after the
+fall, one clock before a shadow whose reset reaches its flops as early as a
+plain ``reset_sync`` allows can show its reset values; a fall in an edge's
+window that the copy takes one edge later is the pin falling just after that
+edge, within the same rule). Proved: ``lockstep_error`` and
+``selftest_error`` never rise; STATUS.COMPARING, read through the register
+port, follows the enable rule (written in the harness from this chapter); in
+each injection clock exactly one bit is injected, inside the expected group,
+none in any other clock, and the self-test counters stay in range. Task
+``differences`` leaves ``shadow_data`` free and starts no self-test:
+``lockstep_error`` and SYNDROME (the register, and as read) follow the error
+latch of `Compare and error latch`_, written in the harness with
+``shadow_data`` of clock c against ``master_data`` of clock c - ``DELAY``, so
+the latencies c + 1 and c + ``DELAY`` + 1 are proved exactly. The same
+properties are concurrent assertions in the checker. Both configurations,
+both tasks each, were also run on copies with one planted fault each (master
+delay one clock short, master delay one clock long, the shadow registered on
+entry, the copy of the shadow's reset a plain ``reset_sync``, the injected
+group not excluded from the real mismatch, no forced difference, a missing
+injection of the first bit and of the last bit, a verdict that ignores the
+detection, injection in the clean clocks, the enable one clock early, the
+enable ignoring the shadow's flag, the shadow's flag ignoring its reset, the
+enable with terms of the resets, the counter ignoring the master's or the
+comparator's reset). Each failed with a counterexample in both configurations,
+except the missing injection of the last bit, which k-induction leaves
+undecided at both depths (not proved, no counterexample): the delay, shadow
+register, reset and enable faults in both tasks, the self-test faults and the
+injected group in ``equal`` only (``differences`` starts no self-test).
 
 Tests (from this chapter)
 =========================
@@ -517,18 +533,25 @@ random-program test reads the stack entries back too.
 On models written from this chapter: the pair runs a command flow through
 the sequencer's top-level environment and frame model (every command, a
 field-port write, a program run, a bad-CRC NAK) and a random program without
-a false mismatch, from random initial state; a single-flop fault forced on an output flop of the shadow and
-of the master, in each group, is detected within the latencies above with the
-group's syndrome; a stuck output; the self-test's pass path (timing of
-ST_BUSY and ST_DONE) and its fail path (a forced stuck mismatch signal) and
-abandon path; reset in operation; ``master_rst_n`` or ``shadow_rst_n``
-falling inside a clock, with a difference present and during a self-test,
-with COMPARING checked to change only at ``clk`` edges and the clock of the
-fall still compared; a side's own reset taken one edge before the
-comparator's copy (its outputs changing to reset values just after an edge,
-its pin at the comparator falling after that edge, at five points, outside
-and during a self-test) with no ERROR and no self-test failure; the enable timing at ``DELAY`` - 1, ``DELAY`` and
-``DELAY`` + 1 clocks around the shadow's release;
+a false mismatch, from random initial state; a single-flop fault forced on
+an output flop of the shadow and of the master, in each group, is detected
+within the latencies above with the group's syndrome (``DELAY`` = 3; the
+latencies are printed as figures and checked against ``DELAY`` + 1, as are
+those of one-clock differences on the comparator's ports at ``DELAY`` = 1, 2,
+3 and 15); a stuck output; the self-test's pass path (timing of ST_BUSY and
+ST_DONE) and its fail path (a forced stuck mismatch signal) and abandon path;
+reset in operation (in the pair, COMPARING still 1 in the clock of the
+``rst_n`` fall and the next, 0 from the clock after); ``master_rst_n``, ``shadow_rst_n`` or
+``rst_n`` falling inside a clock, with a difference present and during a
+self-test, with COMPARING checked to change only at ``clk`` edges and the
+clocks before the edge at which the copy is first 1 still compared; a side's
+outputs changing to its reset values just after the 2nd edge after its pin
+falls, the earliest a plain ``reset_sync`` allows (the pin at the comparator
+falling at five points inside the clock, or just after the 1st edge: a fall
+in that edge's window that the copy takes one edge later), outside and
+during a self-test, with no ERROR and no self-test failure; the enable
+timing at ``DELAY`` - 1, ``DELAY`` and ``DELAY`` + 1 clocks around the
+shadow's release, each first compared clock as the enable rule gives it;
 ``lockstep_cmp`` alone with other ``GROUPS`` and ``DELAY`` values. A fault
 forced on a copy's output port also trips that copy's own bound checkers; the
 pair's ``master_out`` and ``shadow_out`` structures carry each copy's outputs
@@ -546,13 +569,16 @@ Known issues
 * During a self-test the injected group cannot report a real difference in
   its injection clocks: detection of a lasting difference there is one clock
   later, and a one-clock difference in such a clock is missed.
-* With random initial state in simulation, the pair's ``reset_sync`` output
-  can start low, so no falling edge reaches the copies' ``reset_sync`` and
-  they clear only at the first rising edge of ``clk``; until that edge the
-  copies' flops hold their initial values. Every checker therefore starts
-  checking only once it has seen its reset at a clock edge, and
-  ``lockstep_pair`` runs with all checkers on. Hardware, whose asynchronous
-  clear is level-sensitive, is not affected.
+* With random initial state, in simulation as at power-up, a
+  ``reset_sync``'s output is a flop with no reset: it is 1 from the first
+  rising edge of ``clk`` with its pin low, and its domain's flops take the
+  reset at the second; until then they hold their initial values. The
+  copies' reset pins come from the pair's ``reset_sync``, so their flops are
+  reset from the third edge. Every checker therefore starts checking only
+  once it has seen its reset at a clock edge (the ``lockstep_cmp`` proofs
+  from the third clock), the ``lockstep_cmp`` benches start their model after
+  a rising edge with every reset pin low, and ``lockstep_pair`` runs with all
+  checkers on.
 * The pair runs the whole ``top_commands`` module
   (``lockstep_pair_commands``) but no other top-level bench:
   ``top_commands_banks16_sync``, ``top_races``, the glitch and halt-figure
