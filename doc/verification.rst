@@ -342,18 +342,18 @@ bench                           level and parameters          checks
                                                               clock's events overfill
 ``lockstep_cmp_default``        ``lockstep_cmp``, groups 8,   register map; COMPARING around each side's release
                                 8, 8, 8 bits, DELAY 2         (DELAY - 1, DELAY, DELAY + 1) and resets; latency
-                                                              (2 and DELAY + 2 clocks) and syndrome of a
+                                                              (1 and DELAY + 1 clocks, measured) and syndrome of a
                                                               difference on either side in every group; the
                                                               self-test's pass, abandon and fail paths (mismatch
                                                               signals forced); reset in operation; each reset pin
                                                               falling inside a clock, also in a self-test, with
                                                               COMPARING and the latched status watched for
-                                                              changes between edges; a side's own reset taken one
-                                                              edge before the comparator's copy (its reset values
-                                                              just after the edge, the pin falling at five points
-                                                              after it, also in a self-test): no ERROR, no
-                                                              self-test failure; random sequences; every clock
-                                                              against the model
+                                                              changes between edges; a side's reset values just
+                                                              after the 2nd edge after its pin falls (the pin at
+                                                              the comparator falling at five points in the clock
+                                                              or just after the 1st edge, also in a self-test):
+                                                              no ERROR, no self-test failure; random sequences;
+                                                              every clock against the model
 ``lockstep_cmp_pair_groups``    the pair's five groups (27,   the same tests
                                 1, 80, 21, 6 bits), DELAY 2
 ``lockstep_cmp_one_bit``        one group of 1 bit, DELAY 3   the same tests
@@ -366,14 +366,14 @@ bench                           level and parameters          checks
                                 DELAY 2; every checker        RESET_CORE) and a random program against the ISA
                                                               model, with no mismatch; the self-test's pass and
                                                               fail paths; reset in operation with the pair's
-                                                              enable timing (COMPARING from the clock after edge
-                                                              5 + DELAY)
+                                                              enable timing (COMPARING to the clock after the
+                                                              fall's, and from the clock after edge 5 + DELAY)
 ``lockstep_pair_faults``        DELAY 3, without the copies'  a flop inverted in each group of the shadow and of
-                                checkers                      the master: ``lockstep_error`` after 2 and DELAY + 2
-                                                              clocks with that group's syndrome; outputs held by a
-                                                              force (UART line, MMIO registers: DELAY + 2 clocks;
-                                                              the master's UART line: 2 clocks); and the tests of
-                                                              ``lockstep_pair``
+                                checkers                      the master: ``lockstep_error`` after 1 and DELAY + 1
+                                                              clocks (measured) with that group's syndrome;
+                                                              outputs held by a force (UART line, MMIO registers:
+                                                              DELAY + 1 clocks; the master's UART line: 1 clock);
+                                                              and the tests of ``lockstep_pair``
 ``lockstep_pair_commands``      DELAY 2, BAUD_DIV 4           the whole ``top_commands`` module on the pair; a
                                                               rise of ``lockstep_error`` fails the test
 ``lockstep_pair_irq``           DELAY 2                       IRQ edges into running programs (a counting ISR with
@@ -621,6 +621,14 @@ this document.
    * - baud tolerance
      - +/-2 %
      - every byte value at -2 % and +2 %
+     - make test
+     - printed by make test
+   * - lockstep detection latency, single-flop fault in the shadow and in
+       the master, each compare group
+     - within ``DELAY`` + 1 clocks, the group's syndrome
+     - clocks from a flop inverted in a copy of the pair (``DELAY`` 3) to
+       ``lockstep_error``; one-clock differences on ``lockstep_cmp``'s ports
+       at ``DELAY`` 1, 2, 3 and 15
      - make test
      - printed by make test
    * - clock on sky130hd, slow and fast corner
@@ -1004,16 +1012,22 @@ the bound-checker assertions that restate them as concurrent SVA.
        dropped before it is in CAUSE. The cover task reaches the unlock, a
        pulse, each fault and each request
    * - ``lockstep/lockstep_cmp.sby``: ``lockstep_cmp``, groups of 3, 1 and 4
-       bits, ``DELAY`` = 5; the shadow side equal to the master side of
-       ``DELAY`` clocks earlier while the master was out of reset and the
-       shadow is out of reset; the shadow's reset the master's delayed and a
-       free reset of the shadow alone, its outputs free while in reset
+       bits, ``DELAY`` = 5; the resets conditioned as the specification says
+       (plain, the copy of the shadow's at once), checked from the third
+       clock; the shadow's reset the master's delayed and a free reset of the
+       shadow alone. Task ``equal``: the shadow side equal to the master side
+       of ``DELAY`` clocks earlier while the master was out of reset and a
+       plain reset of the shadow's pin is 0, free otherwise. Task
+       ``differences``: the shadow side free, no self-test
      - k-induction, depth 16
-     - neither ``lockstep_error`` nor ``selftest_error`` rises; COMPARING
-       follows the enable rule (``DELAY`` + 1 edges of the comparator's and
-       the master's resets, one of the shadow's); in each injection clock
-       exactly one bit is injected, inside the expected group, none in any
-       other clock; the self-test counters stay in range
+     - ``equal``: neither ``lockstep_error`` nor ``selftest_error`` rises;
+       COMPARING follows the enable rule (``DELAY`` edges of the comparator's
+       and the master's resets, one of the shadow's copy); in each injection
+       clock exactly one bit is injected, inside the expected group, none in
+       any other clock; the self-test counters stay in range.
+       ``differences``: ``lockstep_error`` and SYNDROME follow the error latch
+       (latency c + 1 after a shadow difference, c + ``DELAY`` + 1 after a
+       master difference), COMPARING the enable rule
    * - ``lockstep/lockstep_cmp_seq.sby``: the same harness with the pair's
        five groups (27, 1, 80, 21 and 6 bits), ``DELAY`` = 2
      - k-induction, depth 10
