@@ -43,14 +43,19 @@ module cdc_handshake_formal (
   logic       req_before_src_edge;
   logic       sampled_before_src_edge;
 
-  // One pin term resets both sides, each through its own reset_sync, as in the
-  // watchdog's wiring: asserted at once, released at the 2nd edge of each clock.
-  reset_sync u_src_reset_sync (
+  // One pin term resets both sides, each through its own reset_sync with
+  // ASSERT_AT_ONCE, as in the watchdog's wiring: asserted at once, released at
+  // the 2nd edge of each clock.
+  reset_sync #(
+      .ASSERT_AT_ONCE(1'b1)
+  ) u_src_reset_sync (
       .clk        (src_clk),
       .rst_n_async(rst_n),
       .rst        (src_rst)
   );
-  reset_sync u_dst_reset_sync (
+  reset_sync #(
+      .ASSERT_AT_ONCE(1'b1)
+  ) u_dst_reset_sync (
       .clk        (dst_clk),
       .rst_n_async(rst_n),
       .rst        (dst_rst)

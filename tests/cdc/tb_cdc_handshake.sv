@@ -17,15 +17,20 @@ module tb_cdc_handshake #(
     output logic             dst_rst
 );
 
-  // One pin term resets both sides: each is asserted at once and released by its own
-  // clock, in either order.
-  reset_sync u_src_reset_sync (
+  // One pin term resets both sides, each through a reset_sync with ASSERT_AT_ONCE as
+  // the handshake takes them: asserted at once, released by its own clock, in either
+  // order.
+  reset_sync #(
+      .ASSERT_AT_ONCE(1'b1)
+  ) u_src_reset_sync (
       .clk        (src_clk),
       .rst_n_async(rst_n),
       .rst        (src_rst)
   );
 
-  reset_sync u_dst_reset_sync (
+  reset_sync #(
+      .ASSERT_AT_ONCE(1'b1)
+  ) u_dst_reset_sync (
       .clk        (dst_clk),
       .rst_n_async(rst_n),
       .rst        (dst_rst)
