@@ -147,6 +147,10 @@ class WatchdogDomain:
     def edge(self, strap, halted, bad_key_flag, events, wdt_reset, cross_reset):
         """events: list of ("start" | "service", Config). Returns the new state and the
         set of causes of this edge (0 when it did not trip)."""
+        # The bad-key synchronizer's output before this edge: the crossings' reset, asserted
+        # at once, clears the synchronizer at this edge, while the domain, on its own reset
+        # taken one edge after the fall, may still run on at it and use that output.
+        bad_key_out = self.bad_key_sync[1]
         if cross_reset:
             self.bad_key_sync = [0, 0]
         if wdt_reset:
@@ -156,7 +160,7 @@ class WatchdogDomain:
             return self.state
         before = replace(self.state, in_reset=0)
         strap_now, halted_now, bad_key_now = (self.strap_sync[1], self.halted_sync[1],
-                                              self.bad_key_sync[1])
+                                              bad_key_out)
         self.strap_sync = [strap, self.strap_sync[0]]
         self.halted_sync = [halted, self.halted_sync[0]]
         if not cross_reset:
@@ -311,7 +315,7 @@ class TimedModel:
         self.monitor = ClockMonitor()
         self.monitor_edges = 0  # clk edges stepped by the monitor
         self.monitor_writes = {}  # clk edge time -> (address, data)
-        self.clk_reset_windows = []  # (assert time, first normal clk edge)
+        self.clk_reset_windows = []  # (first clk edge after the fall, first normal clk edge)
         self.toggle = []  # the clock toggle after wdt_clk edge i
         self.domain = WatchdogDomain()
         self.history = []  # EdgeState after edge i
@@ -319,7 +323,7 @@ class TimedModel:
         self.pending = {}  # edge -> events
         self.pins = {"strap": [(0, 0)], "halted": [(0, 0)]}  # (time, value), sorted
         self.bad_key_set = None  # time of the clk edge that set the flag
-        self.wdt_reset_windows = []  # [assert time, first normal edge)
+        self.wdt_reset_windows = []  # (first edge after the fall, first normal edge)
         self.cross_reset_windows = []
         self.clk_reset_release = 0  # time after which the clk domain runs
         self.map = RegisterMap(WdtAddrWidth)
@@ -470,9 +474,15 @@ class TimedModel:
         `release`: the reset is released at the 2nd edge after it."""
         return self.edge_time(self.first_edge_after(release) + 2)
 
+    def _assert_edge_time(self, asserted):
+        """Time of the first wdt_clk edge after a reset pin falls at `asserted`: the
+        domain's reset is a flop of its clock, 1 from that edge, so the domain's flops take
+        it from the next edge on (the crossings' copies assert at once)."""
+        return self.edge_time(self.first_edge_after(asserted))
+
     def wdt_reset(self, asserted, released):
         end = self._release_edge_time(released)
-        self.wdt_reset_windows.append((asserted, end))
+        self.wdt_reset_windows.append((self._assert_edge_time(asserted), end))
         self.cross_reset_windows.append((asserted, end))
         self.clk_crossing_reset(released)
 
@@ -483,7 +493,9 @@ class TimedModel:
                     or self.clk_edge_time(self.monitor_edges - 1) < asserted), (
                 "the clock monitor was stepped past a reset it was not told of")
             first = self.clk_edges_at_or_before(released)  # index of the 1st edge after
-            self.clk_reset_windows.append((asserted, self.clk_edge_time(first + 2)))
+            # From the 2nd clk edge after the fall, as in the watchdog domain.
+            start = self.clk_edge_time(self.clk_edges_at_or_before(asserted))
+            self.clk_reset_windows.append((start, self.clk_edge_time(first + 2)))
         self.clk_reset_release = released + 3 * self.clk_period
         self.reset_clk_domain()
         self.clk_crossing_reset(released)

@@ -7,7 +7,7 @@ never delivered after it.
   crossing; the start is dropped or delivered with the configuration it carries.
 * trip_then_both_resets: a bad-key trip, then both reset pins low together for one or two
   clk clocks (less than a wdt_clk period); nothing from before the reset trips the block
-  again.
+  after the first edge of each clock after the fall, up to which each domain runs on.
 * service_cut_by_short_rst_n: a service, then a rst_n pulse shorter than a clk period with
   a fast wdt_clk; the service restarts the window at most once.
 
@@ -110,8 +110,9 @@ async def start_cut_by_rst_n(dut):
 async def trip_then_both_resets(dut):
     """PRESCALE 3, OPEN 200, CTRL.ENABLE; once STATUS.ENABLED = 1 a bad key (0x11) trips it;
     0 to 200 clocks later rst_n and wdt_rst_n go low together for 1 or 2 clocks. No
-    register access until the end: both domains have been reset, so wdt_trip and trip stay
-    0 from the reset on, and STATUS and CAUSE read 0."""
+    register access until the end: both domains have been reset, so wdt_trip and trip do
+    not rise after the first edge of their clock after the fall (up to which each domain
+    runs on), and STATUS and CAUSE read 0."""
     rng = random.Random(cocotb.RANDOM_SEED + 1)
     rounds = Rounds("trip_then_both_resets")
     kinds = {"tripped at the reset": 0, "trip copy at the reset": 0, "not yet tripped": 0}
@@ -141,8 +142,12 @@ async def trip_then_both_resets(dut):
         env.model.wdt_reset(fall, rise)
         env.model.clk_reset(fall, rise)
         await env.wait_until(rise + TRIP_OBSERVE_WDT_CLOCKS * env.wdt_period)
+        # Each domain runs on up to the first edge of its clock after the fall and takes
+        # the reset at the next (Resets): a trip may still rise at that first edge.
+        last_run = {"wdt_trip": env.model.edge_time(env.model.first_edge_after(fall)),
+                    "trip": env.clk_first + -(-(fall - env.clk_first) // CLK_PERIOD) * CLK_PERIOD}
         for name in ("wdt_trip", "trip"):
-            late = [when for when, value in changes_after(env, name, fall) if value]
+            late = [when for when, value in changes_after(env, name, last_run[name]) if value]
             assert not late, (
                 f"{label}: {name} rose at {late[0]} ps, "
                 f"{(late[0] - rise) / env.wdt_period:.1f} wdt_clk periods after the reset "

@@ -1,8 +1,7 @@
 // overseer_wdt_checker: the crossings seen from the top. Each two-flop
 // synchronizer output is its input two edges of its own clock earlier, and
 // the watchdog domain acts only on a word that the register domain sent.
-// The first edge of each clock, which may come before reset reaches the
-// flops, is never checked.
+// Nothing is checked before the first edge in reset.
 module overseer_wdt_checker
   import wdt_pkg::*;
 (
@@ -27,13 +26,22 @@ module overseer_wdt_checker
     input logic       toggle_sync
 );
 
-  // The first edge of a clock may come before reset has reached the flops.
+  // Checked from the second edge after the first edge in reset: the reset is
+  // a flop with no reset of its own, random until its first edge, so before
+  // that the flops (and the past values a check reads) may hold their
+  // initial values.
+  bit clk_reset_seen;
   bit clk_started;
+  initial clk_reset_seen = 1'b0;
   initial clk_started = 1'b0;
-  always @(posedge clk) clk_started <= 1'b1;
+  always @(posedge clk) if (rst) clk_reset_seen <= 1'b1;
+  always @(posedge clk) clk_started <= clk_reset_seen;
+  bit wdt_reset_seen;
   bit wdt_started;
+  initial wdt_reset_seen = 1'b0;
   initial wdt_started = 1'b0;
-  always @(posedge wdt_clk) wdt_started <= 1'b1;
+  always @(posedge wdt_clk) if (wdt_rst) wdt_reset_seen <= 1'b1;
+  always @(posedge wdt_clk) wdt_started <= wdt_reset_seen;
 
   wdt_event_t last_sent;  // the word of the last event the register domain sent
 

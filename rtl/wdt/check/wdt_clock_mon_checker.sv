@@ -1,8 +1,8 @@
 // wdt_clock_mon_checker: the clock monitor's trip rule. A window ends after
 // MW' clocks, its count is the number of toggle changes in it, and a window
 // outside the band, and only such a window, is flagged; nothing is flagged
-// while the monitor is off. The first edge of the clock, which may come
-// before reset reaches the flops, is never checked.
+// while the monitor is off. Nothing is checked before the first edge in
+// reset.
 module wdt_clock_mon_checker
   import wdt_pkg::*;
 (
@@ -17,10 +17,16 @@ module wdt_clock_mon_checker
     input logic                           clock_fault
 );
 
-  // The first edge of a clock may come before reset has reached the flops.
+  // Checked from the second edge after the first edge in reset: the reset is
+  // a flop with no reset of its own, random until its first edge, so before
+  // that the flops (and the past values a check reads) may hold their
+  // initial values.
+  bit reset_seen;
   bit started;
+  initial reset_seen = 1'b0;
   initial started = 1'b0;
-  always @(posedge clk) started <= 1'b1;
+  always @(posedge clk) if (rst) reset_seen <= 1'b1;
+  always @(posedge clk) started <= reset_seen;
 
   logic              window_end;
   logic [MonWidth:0] window_edges;

@@ -2,8 +2,7 @@
 // is the set of events of the trip edge and never changes, the reset request
 // is ResetPulseCycles long once per trip, the warning matches its
 // definition, and the window state stays in range.
-// The first edge of each clock, which may come before reset reaches the
-// flops, is never checked.
+// Nothing is checked before the first edge in reset.
 module wdt_core_checker
   import wdt_pkg::*;
 (
@@ -27,10 +26,16 @@ module wdt_core_checker
     input logic [CauseWidth-1:0] trip_events
 );
 
-  // The first edge of a clock may come before reset has reached the flops.
+  // Checked from the second edge after the first edge in reset: the reset is
+  // a flop with no reset of its own, random until its first edge, so before
+  // that the flops (and the past values a check reads) may hold their
+  // initial values.
+  bit reset_seen;
   bit started;
+  initial reset_seen = 1'b0;
   initial started = 1'b0;
-  always @(posedge clk) started <= 1'b1;
+  always @(posedge clk) if (rst) reset_seen <= 1'b1;
+  always @(posedge clk) started <= reset_seen;
 
   logic [CountWidth-1:0] open_length;
   logic [  CountWidth:0] ticks_left;
@@ -90,21 +95,25 @@ module wdt_core_checker
     trip_events == expected_events && !(trip_events[CauseEarlyBit] && trip_events[CauseLateBit]))
   else $error("wdt_core: trip event vector wrong, or early and late together");
 
+  // A reset is taken at one edge at least (Reset conditioning): the properties over
+  // two edges below hold from every edge out of reset to the next, !$past(rst).
   a_cause_stable :
   assert property (@(posedge clk) disable iff (rst || !started) $past(
-      tripped_q
+      tripped_q && !rst
   ) |-> tripped_q && (cause_q == $past(
       cause_q
   )))
   else $error("wdt_core: trip flag or cause changed after the trip");
 
   a_enabled_sticky :
-  assert property (@(posedge clk) disable iff (rst || !started) $past(enabled_q) |-> enabled_q)
+  assert property (@(posedge clk) disable iff (rst || !started) $past(
+      enabled_q && !rst
+  ) |-> enabled_q)
   else $error("wdt_core: watchdog disabled after being enabled");
 
   a_state_frozen_after_trip :
   assert property (@(posedge clk) disable iff (rst || !started) $past(
-      tripped_q
+      tripped_q && !rst
   ) |-> $stable(
       count_q
   ) && $stable(
@@ -137,6 +146,8 @@ module wdt_core_checker
   a_reset_request_length :
   assert property (@(posedge clk) disable iff (rst || !started) $fell(
       reset_req_q
+  ) && !$past(
+      rst
   ) |-> $past(
       pulse_clocks
   ) == 8'(ResetPulseCycles - 1))

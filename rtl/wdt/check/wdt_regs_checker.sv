@@ -3,8 +3,7 @@
 // leave only while the crossing is idle, the bad-key flag, the lock and the
 // monitor's switch are sticky, a locked configuration holds, and COUNT_HI and
 // MON_CNT_HI are the high bytes of the values their low bytes were read from.
-// The first edge of each clock, which may come before reset reaches the
-// flops, is never checked.
+// Nothing is checked before the first edge in reset.
 module wdt_regs_checker
   import reg_port_pkg::*;
   import wdt_pkg::*;
@@ -36,10 +35,16 @@ module wdt_regs_checker
     input logic            [ RegDataWidth-1:0] last_count_hi
 );
 
-  // The first edge of a clock may come before reset has reached the flops.
+  // Checked from the second edge after the first edge in reset: the reset is
+  // a flop with no reset of its own, random until its first edge, so before
+  // that the flops (and the past values a check reads) may hold their
+  // initial values.
+  bit reset_seen;
   bit started;
+  initial reset_seen = 1'b0;
   initial started = 1'b0;
-  always @(posedge clk) started <= 1'b1;
+  always @(posedge clk) if (rst) reset_seen <= 1'b1;
+  always @(posedge clk) started <= reset_seen;
 
   a_clk_trip_has_cause :
   assert property (@(posedge clk) disable iff (rst || !started) trip_q == (cause_q != '0))
@@ -55,9 +60,11 @@ module wdt_regs_checker
   )))
   else $error("wdt_regs: clk cause is not the snapshot's");
 
+  // A reset is taken at one edge at least (Reset conditioning): the properties over
+  // two edges below hold from every edge out of reset to the next, !$past(rst).
   a_clk_trip_held :
   assert property (@(posedge clk) disable iff (rst || !started) $past(
-      trip_q
+      trip_q && !rst
   ) |-> trip_q && ((cause_q & $past(
       cause_q
   )) == $past(
@@ -68,7 +75,9 @@ module wdt_regs_checker
   a_clk_watchdog_cause_once :
   assert property (@(posedge clk) disable iff (rst || !started) ($past(
       cause_q[CauseWidth-1:0]
-  ) != '0) |-> $stable(
+  ) != '0) && !$past(
+      rst
+  ) |-> $stable(
       cause_q[CauseWidth-1:0]
   ))
   else $error("wdt_regs: the copied watchdog cause changed");
@@ -81,7 +90,9 @@ module wdt_regs_checker
   else $error("wdt_regs: CAUSE.CLOCK not set by exactly a window outside the band");
 
   a_mon_on_sticky :
-  assert property (@(posedge clk) disable iff (rst || !started) $past(mon_on_q) |-> mon_on_q)
+  assert property (@(posedge clk) disable iff (rst || !started) $past(
+      mon_on_q && !rst
+  ) |-> mon_on_q)
   else $error("wdt_regs: clock monitor switched off before reset");
 
   a_locked_mon_config_holds :
@@ -112,12 +123,12 @@ module wdt_regs_checker
 
   a_bad_key_sticky :
   assert property (@(posedge clk) disable iff (cross_rst || !started) $past(
-      bad_key_q
+      bad_key_q && !cross_rst
   ) |-> bad_key_q)
   else $error("wdt_regs: bad-key flag cleared without a reset");
 
   a_lock_sticky :
-  assert property (@(posedge clk) disable iff (rst || !started) $past(lock_q) |-> lock_q)
+  assert property (@(posedge clk) disable iff (rst || !started) $past(lock_q && !rst) |-> lock_q)
   else $error("wdt_regs: lock cleared without a reset");
 
   a_locked_config_holds :
