@@ -1,5 +1,3 @@
 # lockstep_cmp checkers and their bind files
--f rtl/regport/check.f
-rtl/lib/check/edge_only_checker.sv
-rtl/lockstep/check/lockstep_cmp_checker.sv
-rtl/lockstep/check/lockstep_binds.sv
+-f rtl/lib/reset_sync_check.f
+-f rtl/lockstep/check_units.f

@@ -8,3 +8,4 @@ rtl/wdt/check/wdt_core_checker.sv
 rtl/wdt/check/wdt_regs_checker.sv
 rtl/wdt/check/overseer_wdt_checker.sv
 rtl/wdt/check/wdt_binds.sv
+rtl/wdt/check/wdt_reset_sync_binds.sv

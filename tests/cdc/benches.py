@@ -6,7 +6,7 @@ release, checked against the specification."""
 
 CDC_LISTS = ["rtl/lib/check.f"]
 SOURCES = ["rtl/lib/sync_2ff.sv", "rtl/lib/reset_sync.sv", "rtl/lib/cdc_handshake.sv",
-           "tests/cdc/tb_cdc_handshake.sv"]
+           "tests/cdc/tb_cdc_handshake.sv", "tests/cdc/tb_cdc_handshake_binds.sv"]
 
 BENCHES = [
     dict(name="cdc_handshake", toplevel="tb_cdc_handshake", test_module="test_cdc_handshake",

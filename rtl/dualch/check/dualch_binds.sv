@@ -97,3 +97,13 @@ bind dualch_regs dualch_regs_checker #(
     .short_count_q(short_count_q),
     .pair_irq     (pair_irq)
 );
+
+// Each reset_sync's output against its pin's timing: a reset that changes
+// only at its clock's edges reaches every flop of the domain at one edge.
+bind overseer_dualch reset_sync_checker #(
+    .NAME("overseer_dualch.u_rst_sync")
+) u_rst_sync_checker (
+    .clk        (u_rst_sync.clk),
+    .rst_n_async(u_rst_sync.rst_n_async),
+    .rst        (u_rst_sync.rst)
+);

@@ -107,3 +107,13 @@ bind icap_fifo ram_1rnw_flop_checker #(
     .write_enable(push),
     .write_addr  (push_addr)
 );
+
+// Each reset_sync's output against its pin's timing: a reset that changes
+// only at its clock's edges reaches every flop of the domain at one edge.
+bind overseer_icap reset_sync_checker #(
+    .NAME("overseer_icap.u_rst_sync")
+) u_rst_sync_checker (
+    .clk        (u_rst_sync.clk),
+    .rst_n_async(u_rst_sync.rst_n_async),
+    .rst        (u_rst_sync.rst)
+);

@@ -40,3 +40,30 @@ bind lockstep_cmp lockstep_cmp_checker #(
     .st_error      (status_link.st_error),
     .st_syndrome   (status_link.st_syndrome)
 );
+
+// Each reset_sync's output against its pin's timing: a reset that changes
+// only at its clock's edges reaches every flop of the domain at one edge.
+bind lockstep_cmp reset_sync_checker #(
+    .NAME("lockstep_cmp.u_rst_sync")
+) u_rst_sync_checker (
+    .clk        (u_rst_sync.clk),
+    .rst_n_async(u_rst_sync.rst_n_async),
+    .rst        (u_rst_sync.rst)
+);
+
+bind lockstep_cmp reset_sync_checker #(
+    .NAME("lockstep_cmp.u_master_rst_sync")
+) u_master_rst_sync_checker (
+    .clk        (u_master_rst_sync.clk),
+    .rst_n_async(u_master_rst_sync.rst_n_async),
+    .rst        (u_master_rst_sync.rst)
+);
+
+bind lockstep_cmp reset_sync_checker #(
+    .ASSERT_AT_ONCE(1'b1),
+    .NAME          ("lockstep_cmp.u_shadow_rst_sync")
+) u_shadow_rst_sync_checker (
+    .clk        (u_shadow_rst_sync.clk),
+    .rst_n_async(u_shadow_rst_sync.rst_n_async),
+    .rst        (u_shadow_rst_sync.rst)
+);

@@ -101,3 +101,13 @@ bind rom_scrub_regs rom_scrub_regs_checker u_rom_scrub_regs_checker (
     .mismatch    (mismatch),
     .write_locked(write_locked)
 );
+
+// Each reset_sync's output against its pin's timing: a reset that changes
+// only at its clock's edges reaches every flop of the domain at one edge.
+bind overseer_rom_scrub reset_sync_checker #(
+    .NAME("overseer_rom_scrub.u_rst_sync")
+) u_rst_sync_checker (
+    .clk        (u_rst_sync.clk),
+    .rst_n_async(u_rst_sync.rst_n_async),
+    .rst        (u_rst_sync.rst)
+);

@@ -82,3 +82,22 @@ bind safe_out_regs safe_out_regs_checker #(
     .unlock       (link.unlock),
     .command_write(link.command_write)
 );
+
+// Each reset_sync's output against its pin's timing: a reset that changes
+// only at its clock's edges reaches every flop of the domain at one edge.
+bind overseer_safe_out reset_sync_checker #(
+    .NAME("overseer_safe_out.u_rst_sync")
+) u_rst_sync_checker (
+    .clk        (u_rst_sync.clk),
+    .rst_n_async(u_rst_sync.rst_n_async),
+    .rst        (u_rst_sync.rst)
+);
+
+bind overseer_safe_out reset_sync_checker #(
+    .ASSERT_AT_ONCE(1'b1),
+    .NAME          ("overseer_safe_out.u_gate_rst_sync")
+) u_gate_rst_sync_checker (
+    .clk        (u_gate_rst_sync.clk),
+    .rst_n_async(u_gate_rst_sync.rst_n_async),
+    .rst        (u_gate_rst_sync.rst)
+);

@@ -1,0 +1,4 @@
+# rtl/lib checker of reset_sync, for every block; each block's bind file attaches it
+# to the block's own instances
+rtl/lib/check/edge_only_checker.sv
+rtl/lib/check/reset_sync_checker.sv
