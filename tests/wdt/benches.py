@@ -2,9 +2,24 @@
 tests of the register port, every trip cause, the window edges, lock, freeze and resets;
 the clock-ratio and random-configuration sweeps; the clock monitor's tests; resets that
 cut a crossing's transfer short; and rst_n falling inside the clock in which a start or a
-service is handed to the watchdog domain."""
+service is handed to the watchdog domain; and wdt_rst_n alone falling in the hold window of
+the clk edge that loads the first tripped snapshot, with the window modelled by deposits."""
 
+import subprocess
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
 WDT_LISTS = ["rtl/wdt/wdt.f", "rtl/wdt/check.f"]
+RESET_SYNC_BINDS = "rtl/wdt/check/wdt_reset_sync_binds.sv"
+
+
+def checkers_without(left_out):
+    """The files of the block's checker list but one."""
+    files = subprocess.run([str(REPO / "scripts" / "filelist.sh"), WDT_LISTS[1]], cwd=REPO,
+                           capture_output=True, text=True, check=True).stdout.split()
+    assert left_out in files, f"{left_out} is not in {WDT_LISTS[1]}"
+    return [name for name in files if name != left_out]
+
 
 BENCHES = [
     dict(name="wdt_directed", toplevel="overseer_wdt", test_module="test_wdt",
@@ -17,4 +32,10 @@ BENCHES = [
          file_lists=WDT_LISTS, seed=6104, timeout_s=300),
     dict(name="wdt_handover", toplevel="overseer_wdt", test_module="test_wdt_handover",
          file_lists=WDT_LISTS, seed=6105, timeout_s=300),
+    # Its deposits change reset_sync flops off the clock edge, as the flop caught in the
+    # window would in silicon, so the reset_sync checkers are left out.
+    dict(name="wdt_reset_window", toplevel="overseer_wdt", test_module="test_wdt_reset_window",
+         file_lists=WDT_LISTS[:1],
+         sources=checkers_without(RESET_SYNC_BINDS) + ["tests/wdt/wdt_reset_window.vlt"],
+         seed=6106, timeout_s=600),
 ]
