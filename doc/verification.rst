@@ -278,11 +278,36 @@ bench                           level and parameters          checks
                                                               edges and is taken at the 3rd edge; the event is
                                                               acted on whole at the 4th or dropped, against the
                                                               model
+``wdt_reset_window``            ``overseer_wdt``, without     ``wdt_rst_n`` alone falling 1 ps after the ``clk``
+                                the ``reset_sync``            edge E that loads the first snapshot showing a trip
+                                checkers                      (EARLY, LATE, BAD_KEY; 30 trials each at ratios
+                                                              0.6, 1.45 and 3.0), the hold window modelled: each
+                                                              flop with an untimed path from the pin to its D,
+                                                              found by observation right after the fall (a
+                                                              snapshot bit whose reset moved then, a clk-domain
+                                                              ``reset_sync``'s ``rst_q`` whose D did), takes its
+                                                              new value at E (deposited) or at E + 1, bit by bit
+                                                              on the seed. Rule: the clk copy takes TRIPPED and
+                                                              CAUSE from one held snapshot, never a partly reset
+                                                              one: after the trial STATUS.TRIPPED = 1 (and
+                                                              ``trip``) only with CAUSE the trip had, or no trip
+                                                              copied; FIGURE with the counts
+every bench with a              ``reset_sync_checker``,       the Reset conditioning rule at each instance's
+``reset_sync``                  bound by each block's bind    ports, without the windows a zero-delay simulation
+                                file to each instance (the    never shows: ``rst`` after an edge is 1 exactly
+                                harnesses' in                 when the pin was low at the edge before it or
+                                ``cdc_handshake`` and         between the two (1 from E1, 0 from R2, a pulse
+                                ``mmio_bridge_t*``); left     shorter than a period included), with
+                                out where a bench deposits    ``ASSERT_AT_ONCE`` also 1 from the moment the pin is
+                                into ``rst_q`` (the reset-    low; without it ``rst`` changes only at a rising
+                                window benches of the         edge of its ``clk`` (``edge_only_checker``), so
+                                watchdog and the bridge)      every flop of the domain takes the reset at one
+                                                              edge
 ``cdc_handshake``               ``tb_cdc_handshake``: two     16 clock pairs (ratios 1.09 to 7.93, both ways),
-                                ``reset_sync`` from one pin,  each with 200 reset pulses (40 % shorter than either
-                                ``cdc_handshake`` of 8 bits   clock, mid-transfer, one clock stopped in 30 %),
-                                                              bursts and sparse loads: every request delivered
-                                                              whole, once, at the 3rd destination edge (the 4th
+                                ``reset_sync`` with           each with 200 reset pulses (40 % shorter than either
+                                ``ASSERT_AT_ONCE`` from one   clock, mid-transfer, one clock stopped in 30 %),
+                                pin, ``cdc_handshake`` of 8   bursts and sparse loads: every request delivered
+                                bits                          whole, once, at the 3rd destination edge (the 4th
                                                               accepted); none from before a reset; no
                                                               ``dst_valid`` in reset. 8 pairs (1.09 to 7.93, both
                                                               ways): the pin falling at 5 points across the clock
@@ -926,7 +951,8 @@ the bound-checker assertions that restate them as concurrent SVA.
      - proves
    * - ``lib/cdc_handshake.sby`` (``reset_op``, ``one_reset``, ``cover``):
        ``cdc_handshake`` between two free, unrelated clocks, each side's reset
-       from its own ``reset_sync`` of one pin; in ``reset_op`` the pin falls
+       from its own ``reset_sync`` with ``ASSERT_AT_ONCE`` of one pin, as the
+       handshake takes them; in ``reset_op`` the pin falls
        and rises at any time, any number of times, at any width
      - PDR, multiclock
      - no request or acknowledge seen from a side in reset, from the
