@@ -18,7 +18,7 @@ bind overseer_wdt overseer_wdt_checker u_overseer_wdt_checker (
     .wdt_clk        (wdt_clk),
     .wdt_rst        (wdt_rst),
     .wdt_cross_rst  (wdt_cross_rst),
-    .bad_key_clk    (regs_link.bad_key),
+    .bad_key_clk    (bad_key_to_wdt),
     .bad_key_wdt    (core_link.bad_key),
     .enable_strap   (enable_strap),
     .strap_wdt      (core_link.strap),
