@@ -303,6 +303,14 @@ every bench with a              ``reset_sync_checker``,       the Reset conditio
                                 window benches of the         edge of its ``clk`` (``edge_only_checker``), so
                                 watchdog and the bridge)      every flop of the domain takes the reset at one
                                                               edge
+``wdt_bad_key_reset``           ``overseer_wdt``              ``wdt_rst_n`` alone low for 1 to 5 ``clk`` periods,
+                                                              at four phases of a ``clk`` clock, after a bad-key
+                                                              trip (strap 1, ``wdt_clk`` 1.5 to 7 times faster,
+                                                              120 rounds): ``wdt_trip`` stays 0 after the release,
+                                                              ``trip`` and CAUSE stay latched until ``rst_n``,
+                                                              after which STATUS.TRIPPED and CAUSE read 0; a new
+                                                              bad key trips BAD_KEY at the 3rd ``wdt_clk`` edge;
+                                                              against the model
 ``cdc_handshake``               ``tb_cdc_handshake``: two     16 clock pairs (ratios 1.09 to 7.93, both ways),
                                 ``reset_sync`` with           each with 200 reset pulses (40 % shorter than either
                                 ``ASSERT_AT_ONCE`` from one   clock, mid-transfer, one clock stopped in 30 %),

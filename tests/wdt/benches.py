@@ -38,4 +38,6 @@ BENCHES = [
          file_lists=WDT_LISTS[:1],
          sources=checkers_without(RESET_SYNC_BINDS) + ["tests/wdt/wdt_reset_window.vlt"],
          seed=6106, timeout_s=600),
+    dict(name="wdt_bad_key_reset", toplevel="overseer_wdt",
+         test_module="test_wdt_bad_key_reset", file_lists=WDT_LISTS, seed=6107, timeout_s=300),
 ]
