@@ -569,7 +569,14 @@ trip CLOCK at the end of the window the rule names; counts at MIN - 1, MIN,
 MAX and MAX + 1; MIN > MAX; MW = 0 and 1; ON by MON_CTRL and by the strap,
 and that nothing switches it off; the lock on MW, MIN and MAX; MON_COUNT
 and its atomic read; CLOCK together with a watchdog-domain trip in CAUSE. A test places a service in the middle of a tick so that the
-crossing latency above cannot move it across a tick edge.
+crossing latency above cannot move it across a tick edge. ``wdt_rst_n``
+alone falling in the hold window of the ``clk`` edge that loads the first
+held snapshot showing a trip, with the window modelled (each flop with an
+untimed path from the pin takes the fall at that edge or the next, bit by
+bit): the clk copy takes TRIPPED and CAUSE from one snapshot or not at all.
+A ``wdt_rst_n`` pulse of one to five ``clk`` periods after a bad-key trip,
+with ``wdt_clk`` faster than ``clk``: the watchdog does not trip again, and
+a new bad key still trips it.
 
 Known issues
 ============
@@ -602,7 +609,8 @@ Known issues
   hold window does; 60 rounds (six ratios, five points, start and
   service).
 * The benches (``wdt_directed``, ``wdt_sweep``, ``wdt_clock_monitor``,
-  ``wdt_reset``, ``wdt_handover``, ``system_wdt``) place every
+  ``wdt_reset``, ``wdt_handover``, ``wdt_bad_key_reset``, ``system_wdt``)
+  place every
   ``clk`` edge on an even and every ``wdt_clk`` edge on an odd picosecond, so
   the two clocks never share an edge, and a simulation has no metastability:
   only the 4th-edge start and service latency is exercised, never the 5th.
