@@ -177,6 +177,21 @@ and ``_sync``                   RAM_BANKS 1, asynchronous     boundary to the wr
                                                               the value the program stores to MMIO 22
 ``top_races``                   BAUD_DIV 7                    MMIO CPU/host/field races over every alignment;
                                                               PCL and PCH writes racing a HALT frame
+``top_reset_window``            BAUD_DIV 4; its own control   ``rst_n`` falling 1 ps after an edge of a PROG_WRITE
+                                file makes the flops it       of four words at 0x123 (two edges before the first
+                                deposits into writable        strobe edge, each word's, two after the last), 32
+                                                              trials an edge; a flop whose D the fall changed
+                                                              takes its new D at that edge or the next, a free
+                                                              seeded choice per bit: the host's program-memory
+                                                              address, data and strobe registers and the core's
+                                                              halted flag when their unit's ``rst`` changed at
+                                                              the fall, ``reset_sync``'s ``rst_q`` when its D
+                                                              (``~release_meta``) did. Every program-memory write
+                                                              after the fall is one word of the command at its
+                                                              address, none after the 2nd edge after the fall;
+                                                              the writes up to the fall are the control run's
+                                                              (no fall), in order; the memory holds what the
+                                                              pins wrote and no other change
 ``top_glitch_a`` .. ``d``       BAUD_DIV 20, ROM async (a,    250 glitched frames each on its own seed (glitch
                                 c) and synchronous (b, d)     target)
 ``release_init_banks1``, 2, 16  RAM_BANKS 1, 2 (synchronous   RAM and stack entries zero after the block reset
@@ -649,6 +664,13 @@ this document.
        executed
      - fraction of glitched frames answered with the model's ACK; count of
        frames executed wrongly
+     - make test
+     - printed by make test
+   * - a ``rst_n`` fall in the setup and hold window of a ``clk`` edge of a
+       PROG_WRITE burst (`Reset conditioning`_)
+     - 0 program-memory writes that are no word of the command
+     - trials of ``top_reset_window`` with a bad write, of 256 over 8 edges,
+       each flop the fall reaches taking it at the edge or the next
      - make test
      - printed by make test
    * - baud tolerance

@@ -1,5 +1,6 @@
-"""Top-level benches of tb_overseer_seq: commands and NAKs, races and halt timing, and the
-glitch target split over four seeds so that the benches run in parallel.
+"""Top-level benches of tb_overseer_seq: commands and NAKs, races and halt timing, a reset
+in the window of a PROG_WRITE edge, and the glitch target split over four seeds so that the
+benches run in parallel.
 
 The functional benches run at a small legal BAUD_DIV (the specification's minimum is 4), as
 their UART frames take most of the simulated time; the benches that measure a figure the
@@ -85,6 +86,18 @@ BENCHES = [
         sources=HARNESS,
         parameters={"RAM_BANKS": 2, "BAUD_DIV": 7, "ROM_SYNC_READ": 0},
         seed=5201,
+        timeout_s=900,
+    ),
+    # rst_n falling in the hold window of the edges of a PROG_WRITE burst, each flop whose
+    # D the fall reaches taking it at that edge or the next; its own control file makes the
+    # flops it deposits into writable.
+    dict(
+        name="top_reset_window",
+        toplevel="tb_overseer_seq",
+        test_module="test_reset_window",
+        sources=HARNESS + ["tests/top/reset_window.vlt"],
+        parameters={"RAM_BANKS": 2, "BAUD_DIV": 4, "ROM_SYNC_READ": 0},
+        seed=5501,
         timeout_s=900,
     ),
 ] + [
