@@ -140,8 +140,10 @@ falls and R1 the first after it rises:
 pin                                 ``rst``
 ==================================  ===================================================
 ``rst_n`` falls                     1 from E1 (from E2 if E1's setup and hold window
-                                    catches the fall); the domain's flops take the reset
-                                    at E2 (E3) and at every edge until the release
+                                    catches the fall; from the edge before E1 if that
+                                    edge's hold window catches it); the domain's flops
+                                    take the reset at the edge after that and at every
+                                    edge until the release
 ``rst_n`` rises                     0 from R2 (R3 if R1's window catches the rise); R3
                                     (R4) is the domain's first edge out of reset
 a low pulse of one clock period or  ``rst`` = 1 at one edge at least; a shorter pulse
