@@ -34,11 +34,14 @@ COMPARED = ("mem_addr", "mem_re", "mem_we", "mem_wdata", "rom_data", "crc_error"
             "pass_done", "rdata")
 
 
-def decode(word):
+def decode(value):
+    """The observed fields of a LogicArray; a field with an X or Z bit is None (at gate
+    level, before the first edge in reset, the flops and what they drive are unknown)."""
+    bits = str(value)[::-1]  # bit 0 first
     fields = {}
     for name, width in OBSERVED:
-        fields[name] = word & ((1 << width) - 1)
-        word >>= width
+        field, bits = bits[:width][::-1], bits[width:]
+        fields[name] = int(field, 2) if set(field) <= {"0", "1"} else None
     return fields
 
 
@@ -200,7 +203,7 @@ class ScrubEnv:
             self._drive("reg_write", 0)
             self._drive("reg_read", 0)
         await ReadOnly()
-        seen = decode(int(self.dut.observed.value))
+        seen = decode(self.dut.observed.value)
         after_reset_edge = self.model.after_reset_edge
         expected = self.model.clock(pins, access, self.rst_n)
         where = f"clock {clock}"
