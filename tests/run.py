@@ -95,6 +95,9 @@ class Bench:
     parameters: dict = field(default_factory=dict)
     environment: dict = field(default_factory=dict)  # more variables for its tests
     file_lists: list = field(default_factory=lambda: list(SEQUENCER_LISTS))  # design + checkers
+    # Files of those lists that this bench leaves out, repo-relative (a bench that deposits
+    # into reset_sync flops off the clock edge leaves out their checkers' bind file).
+    left_out: list = field(default_factory=list)
     seed: int = 1
     timeout_s: int = 900
     # Test functions to run (default: all), or to leave to another bench of the same module.
@@ -168,7 +171,7 @@ def children_cpu_s():
 def build_folder(bench):
     """Benches with the same top, sources and elaboration parameters share one build."""
     key = repr((bench.toplevel, sorted(bench.build_parameters().items()), bench.file_lists,
-                bench.sources))
+                bench.left_out, bench.sources))
     return BUILD / "models" / f"{bench.toplevel}_{hashlib.sha1(key.encode()).hexdigest()[:10]}"
 
 
@@ -257,7 +260,11 @@ def build(bench, log_file):
         rule = f'`verilator_config\npublic_flat_rw -module "{bench.toplevel}" -var "*"\n'
         if not top_rules.is_file() or top_rules.read_text() != rule:
             top_rules.write_text(rule)
-        sources = [source for path in bench.file_lists for source in file_list(path)] + [
+        listed = [source for path in bench.file_lists for source in file_list(path)]
+        left_out = {REPO / name for name in bench.left_out}
+        missing = left_out - set(listed)
+        assert not missing, f"{bench.name}: left_out {sorted(map(str, missing))} not in its lists"
+        sources = [source for source in listed if source not in left_out] + [
             REPO / source for source in bench.sources]
         # Verilator control files first: the runner takes the language from the last source.
         sources.sort(key=lambda path: Path(path).suffix != ".vlt")

@@ -8,3 +8,4 @@ rtl/host/check/cmd_exec_checker.sv
 rtl/host/check/host_binds_cmd.sv
 rtl/host/check/host_init_checker.sv
 rtl/host/check/host_binds_top.sv
+rtl/host/check/host_reset_sync_binds.sv

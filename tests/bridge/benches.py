@@ -3,10 +3,6 @@ the default retry limit, and three targets (BAD_CMD by target) with one retry; a
 bridge's reset falling in the hold window of a command's edges, the MMIO registers and the
 targets on another reset, at four and three targets."""
 
-import subprocess
-from pathlib import Path
-
-REPO = Path(__file__).resolve().parents[2]
 BRIDGE_LISTS = ["rtl/mmio_bridge/mmio_bridge.f", "rtl/mmio_bridge/check.f"]
 RESET_SYNC_BINDS = "rtl/mmio_bridge/check/mmio_bridge_reset_sync_binds.sv"
 MMIO_SOURCES = ["rtl/pkg/overseer_pkg.sv", "rtl/if/mmio_cpu_if.sv", "rtl/if/mmio_host_if.sv",
@@ -14,19 +10,10 @@ MMIO_SOURCES = ["rtl/pkg/overseer_pkg.sv", "rtl/if/mmio_cpu_if.sv", "rtl/if/mmio
 SOURCES = MMIO_SOURCES + ["tests/bridge/tb_mmio_bridge.sv", "tests/bridge/tb_mmio_bridge_binds.sv"]
 
 
-def checkers_without(left_out):
-    """The files of the bridge's checker list but one."""
-    files = subprocess.run([str(REPO / "scripts" / "filelist.sh"), BRIDGE_LISTS[1]], cwd=REPO,
-                           capture_output=True, text=True, check=True).stdout.split()
-    assert left_out in files, f"{left_out} is not in {BRIDGE_LISTS[1]}"
-    return [name for name in files if name != left_out]
-
-
 # The reset-window harness, with the flops its bench deposits into made writable. Its
 # deposits change reset_sync's rst_q off the clock edge, as the flop caught in the window
-# would in silicon, so the reset_sync checker is left out.
-WINDOW_LISTS = BRIDGE_LISTS[:1]
-WINDOW_SOURCES = checkers_without(RESET_SYNC_BINDS) + MMIO_SOURCES + [
+# would in silicon, so the reset_sync checkers' bind file is left out.
+WINDOW_SOURCES = MMIO_SOURCES + [
     "tests/bridge/tb_bridge_reset_window.sv", "tests/bridge/reset_window.vlt"]
 
 BENCHES = [
@@ -37,11 +24,11 @@ BENCHES = [
          file_lists=BRIDGE_LISTS, sources=SOURCES,
          parameters={"TARGETS": 3, "RETRY_LIMIT": 1}, seed=6202, timeout_s=300),
     dict(name="mmio_bridge_reset_window_t4", toplevel="tb_bridge_reset_window",
-         test_module="test_bridge_reset_window", file_lists=WINDOW_LISTS,
-         sources=WINDOW_SOURCES, parameters={"TARGETS": 4, "RETRY_LIMIT": 3}, seed=6203,
-         timeout_s=300),
+         test_module="test_bridge_reset_window", file_lists=BRIDGE_LISTS,
+         left_out=[RESET_SYNC_BINDS], sources=WINDOW_SOURCES,
+         parameters={"TARGETS": 4, "RETRY_LIMIT": 3}, seed=6203, timeout_s=300),
     dict(name="mmio_bridge_reset_window_t3", toplevel="tb_bridge_reset_window",
-         test_module="test_bridge_reset_window", file_lists=WINDOW_LISTS,
-         sources=WINDOW_SOURCES, parameters={"TARGETS": 3, "RETRY_LIMIT": 1}, seed=6204,
-         timeout_s=300),
+         test_module="test_bridge_reset_window", file_lists=BRIDGE_LISTS,
+         left_out=[RESET_SYNC_BINDS], sources=WINDOW_SOURCES,
+         parameters={"TARGETS": 3, "RETRY_LIMIT": 1}, seed=6204, timeout_s=300),
 ]

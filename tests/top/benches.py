@@ -95,6 +95,9 @@ BENCHES = [
         name="top_reset_window",
         toplevel="tb_overseer_seq",
         test_module="test_reset_window",
+        # Its deposits change reset_sync's rst_q off the clock edge, as the flop caught in
+        # the window would in silicon, so the reset_sync checker's bind file is left out.
+        left_out=["rtl/host/check/host_reset_sync_binds.sv"],
         sources=HARNESS + ["tests/top/reset_window.vlt"],
         parameters={"RAM_BANKS": 2, "BAUD_DIV": 4, "ROM_SYNC_READ": 0},
         seed=5501,

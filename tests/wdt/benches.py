@@ -5,20 +5,8 @@ cut a crossing's transfer short; and rst_n falling inside the clock in which a s
 service is handed to the watchdog domain; and wdt_rst_n alone falling in the hold window of
 the clk edge that loads the first tripped snapshot, with the window modelled by deposits."""
 
-import subprocess
-from pathlib import Path
-
-REPO = Path(__file__).resolve().parents[2]
 WDT_LISTS = ["rtl/wdt/wdt.f", "rtl/wdt/check.f"]
 RESET_SYNC_BINDS = "rtl/wdt/check/wdt_reset_sync_binds.sv"
-
-
-def checkers_without(left_out):
-    """The files of the block's checker list but one."""
-    files = subprocess.run([str(REPO / "scripts" / "filelist.sh"), WDT_LISTS[1]], cwd=REPO,
-                           capture_output=True, text=True, check=True).stdout.split()
-    assert left_out in files, f"{left_out} is not in {WDT_LISTS[1]}"
-    return [name for name in files if name != left_out]
 
 
 BENCHES = [
@@ -35,8 +23,8 @@ BENCHES = [
     # Its deposits change reset_sync flops off the clock edge, as the flop caught in the
     # window would in silicon, so the reset_sync checkers are left out.
     dict(name="wdt_reset_window", toplevel="overseer_wdt", test_module="test_wdt_reset_window",
-         file_lists=WDT_LISTS[:1],
-         sources=checkers_without(RESET_SYNC_BINDS) + ["tests/wdt/wdt_reset_window.vlt"],
+         file_lists=WDT_LISTS, left_out=[RESET_SYNC_BINDS],
+         sources=["tests/wdt/wdt_reset_window.vlt"],
          seed=6106, timeout_s=600),
     dict(name="wdt_bad_key_reset", toplevel="overseer_wdt",
          test_module="test_wdt_bad_key_reset", file_lists=WDT_LISTS, seed=6107, timeout_s=300),

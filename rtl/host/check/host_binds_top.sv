@@ -16,13 +16,3 @@ bind overseer_seq_top host_init_checker #(
     .reg_write    (dbg.reg_write),
     .ram_write    (dbg.ram_write)
 );
-
-// Each reset_sync's output against its pin's timing: a reset that changes
-// only at its clock's edges reaches every flop of the domain at one edge.
-bind overseer_seq_top reset_sync_checker #(
-    .NAME("overseer_seq_top.u_reset_sync")
-) u_reset_sync_checker (
-    .clk        (u_reset_sync.clk),
-    .rst_n_async(u_reset_sync.rst_n_async),
-    .rst        (u_reset_sync.rst)
-);
