@@ -108,6 +108,9 @@ class SafeOutEnv:
         self.drive(self.pins)
         await Timer(1, unit="ns")
         self.start_clock()
+        # Clock 0 is the clock after the 1st rising edge: a start of the clock from an
+        # unknown level (gate level) is a falling edge of its own and must not count.
+        await RisingEdge(self.dut.clk)
         await self.run(1)
         self.checking = True
         await self.run(RESET_CLOCKS)
