@@ -1473,6 +1473,25 @@ today that file lists none.
        28 s) and the 2-CPU run (26 min 31 s) were
      - the lockstep pair's gate-level test (one Icarus process) ran beside
        the 8-CPU run
+   * - the reset-window benches (``top_reset_window``,
+       ``mmio_bridge_reset_window_*``, ``wdt_reset_window``) drop the pin
+       1 ps after an edge only: the hold side of the window, not the setup
+       side; the window flops they draw are the consumer's group and the
+       ``reset_sync`` flops, not every flop of the domain (the watchdog's
+       handshake flops on the at-once copies are not drawn)
+     - a zero-delay simulation has no window; the benches model it by
+       deposits, and a fall just before an edge is, for the flops, the same
+       choice of edge as one just after the edge before
+   * - the safe-state driver's model and proof give its two ``reset_sync``
+       instances one pair of release flops, so their release one clock apart
+       (Reset, Safe-state output driver) is neither simulated nor proved; the
+       lockstep checker does not assert that the copy of the shadow's reset
+       asserts at once
+     - the outputs are ``SAFE_VALUE`` either way (``out_q`` holds it until a
+       COMMAND after the unlock); the lockstep check would sample a reset pin
+       in a clocked assertion (Verilator's SYNCASYNCNET) and is covered by
+       the benches' per-clock COMPARING check and a planted fault of the
+       proofs (the copy made plain)
    * - the companion blocks' gate-level tests ran on their layouts'
        synthesized netlists (``1_2_yosys.v``), not on the routed ones
      - as for the sequencer: function from X at gate level, timing signed off
