@@ -123,6 +123,8 @@ EQUIVALENT = {  # each is proved again by eqy on the whole top when it survives
         "the default arm of a case that lists all four values of the 2-bit class",
     ("rtl/host/cmd_exec.sv", "respond_status = StatusAck;", "respond_status = '0;"):
         "StatusAck is 0: the same value",
+    ("rtl/uart/uart_rx.sv", "sample_idx_d = SampleParked;", "sample_idx_d = '0;"):
+        "SampleParked is 0: the same value",
 }
 WAIVED = {  # at most two
     ("rtl/host/cmd_exec.sv", "ram_wdata_d = ram_wdata_q;", "ram_wdata_d = '1;"):

@@ -93,7 +93,15 @@ every clock (`icap_fifo_*`); a `safe_req_n` pulse of 1 ps latched at 16
 offsets across the clock in zero-delay simulation (`safe_out_*`); the
 watchdog's clock monitor trips on a stopped, slow and fast `wdt_clk` at four
 clock ratios (`wdt_clock_monitor`); the dual-channel monitor drops a release
-in the clock after a channel leaves OK (`dualch_*`).
+in the clock after a channel leaves OK (`dualch_*`); the lockstep comparator
+flags a single-flop fault of the shadow 1 clock and of the master `DELAY` + 1
+clocks after it, in every compare group, with its syndrome (`lockstep_pair_faults`
+at `DELAY` 3, `lockstep_cmp_*` at `DELAY` 1, 2, 3 and 15; the requirement:
+within `DELAY` + 1); a reset pin falling in the hold window of an edge, each
+flop it reaches taking it at that edge or the next, never gives a consumer on
+another reset a half-reset group: no program-memory write, target write or
+read, field write or copy of the watchdog's CAUSE that is not whole
+(`top_reset_window`, `mmio_bridge_reset_window_*`, `wdt_reset_window`).
 
 ## Verification figures of this commit
 
