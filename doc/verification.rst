@@ -1497,8 +1497,8 @@ today that file lists none.
      - as for the sequencer: function from X at gate level, timing signed off
        by ``make pnr`` at both corners
    * - two of the 30 deliberate faults are waived: 19 (the host's RAM write
-       data not held) and 23 (``frame_tx``'s default arm); fault 29 is proved
-       equivalent by ``eqy``
+       data not held) and 23 (``frame_tx``'s default arm); faults 6, 15 and
+       29 are proved equivalent by ``eqy``
      - the waivers rest on which states are reachable (their reasons are in
        the table), not on a proof: ``eqy``'s induction starts from any state,
        and a sequential equivalence proof from reset is not in the harness
