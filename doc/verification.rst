@@ -1394,10 +1394,10 @@ figure                                  measured                                
 clocks per instruction                  4 for every class, 9.216 MIPS                    ``make test``
 halt latency                            at most 4 clocks; HALT frame end to request 2    ``make test``
 glitch target                           1000 of 1000 frames, 0 corrupted executed        ``make test``
-slow corner setup / hold slack          +6.883 ns / +0.708 ns at 27.127 ns               ``make pnr``
-fast corner setup / hold slack          +18.448 ns / +0.215 ns                           ``make pnr``
-routing                                 15,695 of 15,695 nets, 0 DRC, 0 antenna          ``make pnr``
-area                                    211,539 um^2 of cells, 24,269 instances          ``make pnr``
+slow corner setup / hold slack          +6.058 ns / +0.809 ns at 27.127 ns               ``make pnr``
+fast corner setup / hold slack          +18.461 ns / +0.251 ns                           ``make pnr``
+routing                                 15,714 of 15,714 nets, 0 DRC, 0 antenna          ``make pnr``
+area                                    211,534 um^2 of cells, 24,259 instances          ``make pnr``
 gate-level test from X                  passes on the synthesized netlist                ``make gls``
 ======================================  ===============================================  ====================
 

@@ -38,11 +38,11 @@ are test gaps and documented limits.
 | halt latency | within one instruction | at most 4 clocks from the request (Q1 4, Q2 3, Q3 2, Q4 1); HALT frame end to request at most 2 clocks | `make test` (`core_control_banks2`, `top_halt_latency`, `top_halt_banks16_sync`) |
 | glitch target | >= 99 % of frames with glitches up to 3/16 bit received, no corrupted frame executed | 1000 of 1000 frames (100 %), 0 corrupted frames executed, `BAUD_DIV` 20 | `make test` (`top_glitch_a` .. `d`) |
 | baud tolerance | +/-2 % | 265 of 265 characters at -2.01 % and at +2.00 % | `make test` (`uart_rx`) |
-| setup / hold slack, slow corner (ss, 100 C, 1.60 V) | >= 0 at 27.127 ns | +6.883 ns / +0.708 ns | `make pnr BLOCK=seq` (`make pnr-report`) |
-| setup / hold slack, fast corner (ff, -40 C, 1.95 V) | >= 0 at 27.127 ns | +18.448 ns / +0.215 ns | `make pnr BLOCK=seq` (`make pnr-report`) |
-| routing | every net routed, no DRC or antenna violation | 15,695 of 15,695 nets, 0 DRC, 0 antenna | `make pnr BLOCK=seq` (`make pnr-report`) |
-| area, cells | - | 211,539 um^2 of standard cells (24,269 instances with taps, fill and diodes; 15,274 cells after synthesis) on a 808.8 x 808.8 um die | `make pnr BLOCK=seq` (`make pnr-report`) |
-| gate-level test | netlist from X: control outputs known after reset, INFO, PROG_WRITE + RUN, MMIO write on the pins, HALT, STATUS | passes on the layout's synthesized netlist: 864 flops known 8 clocks and the 2,304 RAM flops 266 clocks after reset; 7.7 ms of block time in 198 s | `make gls` |
+| setup / hold slack, slow corner (ss, 100 C, 1.60 V) | >= 0 at 27.127 ns | +6.058 ns / +0.809 ns | `make pnr BLOCK=seq` (`make pnr-report`) |
+| setup / hold slack, fast corner (ff, -40 C, 1.95 V) | >= 0 at 27.127 ns | +18.461 ns / +0.251 ns | `make pnr BLOCK=seq` (`make pnr-report`) |
+| routing | every net routed, no DRC or antenna violation | 15,714 of 15,714 nets, 0 DRC, 0 antenna | `make pnr BLOCK=seq` (`make pnr-report`) |
+| area, cells | - | 211,534 um^2 of standard cells (24,259 instances with taps, fill and diodes; 15,274 cells after synthesis) on a 808.8 x 808.8 um die | `make pnr BLOCK=seq` (`make pnr-report`) |
+| gate-level test | netlist from X: control outputs known after reset, INFO, PROG_WRITE + RUN, MMIO write on the pins, HALT, STATUS | passes on the layout's synthesized netlist: 864 flops known 8 clocks and the 2,304 RAM flops 266 clocks after reset; 7.7 ms of block time in 156 s | `make gls` |
 
 ## Release 1.1 and 1.2 status: the companion blocks
 
@@ -59,30 +59,28 @@ router DRC or antenna violation. Every block meets them.
 
 | block (`BLOCK`) | cells (instances with taps, fill, diodes) | cell area / die, um^2 | slow corner slack, ns | fast corner slack, ns | nets routed, DRC, antenna | gate-level (`make gls`) |
 |---|---|---|---|---|---|---|
-| `mmio_bridge` | 434 | 3,259 / 11,399 | +2.542 / +0.716 | +5.382 / +0.219 | 393 of 393, 0, 0 | passes, 44 flops known after reset |
-| `overseer_wdt` (`wdt`) | 3,421 | 26,270 / 89,156 | +8.462 / +0.712 | +11.837 / +0.217 | 2,445 of 2,445, 0, 0 | passes, 378 flops known (the start and service crossing's two word registers, data without reset, excepted) |
-| `overseer_icap` (`icap`) | 8,085 | 64,247 / 205,005 | +6.364 / +0.717 | +11.335 / +0.219 | 5,598 of 5,598, 0, 0 | passes, 385 flops known (the FIFO storage, unreset data, excepted) |
-| `overseer_safe_out` (`safe_out`) | 2,476 | 17,041 / 59,292 | +8.502 / +0.711 | +9.557 / +0.217 | 1,917 of 1,917, 0, 0 | passes, 245 flops known |
-| `lockstep_cmp` (`lockstep`) | 796 | 6,783 / 23,676 | +11.108 / +0.664 | +12.746 / +0.199 | 634 of 634, 0, 0 | passes, 164 flops known |
-| `overseer_seq_lockstep` (`seq_lockstep`) | 51,445 (15,247 and 15,431 cells in the two copies) | 445,866 / 1,353,060 | +4.617 / +0.315 | +12.342 / +0.131 | 33,436 of 33,436, 0, 0 | passes, 2,367 flops known 10 clocks and the 4,608 RAM flops 268 clocks after reset; 7.7 ms of block time in 329 s |
-| `overseer_rom_scrub` (`rom_scrub`) | 2,301 | 16,918 / 58,177 | +0.358 / +0.710 | +2.414 / +0.216 | 1,727 of 1,727, 0, 0 | passes, 256 flops known |
-| `overseer_dualch` (`dualch`, release 1.2) | 3,248 | 22,382 / 76,726 | +8.266 / +0.714 | +11.760 / +0.218 | 2,520 of 2,520, 0, 0 | passes, 325 flops known |
+| `mmio_bridge` | 432 | 3,249 / 11,378 | +2.655 / +0.777 | +5.427 / +0.244 | 392 of 392, 0, 0 | passes, 44 flops known after reset |
+| `overseer_wdt` (`wdt`) | 3,425 | 26,343 / 89,195 | +7.996 / +0.719 | +11.730 / +0.221 | 2,449 of 2,449, 0, 0 | passes, 380 flops known (the start and service crossing's two word registers, data without reset, excepted) |
+| `overseer_icap` (`icap`) | 8,095 | 64,382 / 204,992 | +6.300 / +0.785 | +11.239 / +0.246 | 5,594 of 5,594, 0, 0 | passes, 385 flops known (the FIFO storage, unreset data, excepted) |
+| `overseer_safe_out` (`safe_out`) | 2,478 | 17,223 / 59,482 | +8.344 / +0.713 | +9.552 / +0.217 | 1,918 of 1,918, 0, 0 | passes, 247 flops known |
+| `lockstep_cmp` (`lockstep`) | 669 | 5,199 / 18,949 | +11.205 / +0.655 | +12.797 / +0.197 | 564 of 564, 0, 0 | passes, 100 flops known |
+| `overseer_seq_lockstep` (`seq_lockstep`) | 51,127 (15,246 and 15,504 cells in the two copies) | 440,033 / 1,334,590 | +4.073 / +0.642 | +12.645 / +0.193 | 33,234 of 33,234, 0, 0 | passes, 2,367 flops known 10 clocks and the 4,608 RAM flops 268 clocks after reset; 7.7 ms of block time in 329 s |
+| `overseer_rom_scrub` (`rom_scrub`) | 2,296 | 16,896 / 58,161 | +0.227 / +0.779 | +2.366 / +0.244 | 1,728 of 1,728, 0, 0 | passes, 256 flops known |
+| `overseer_dualch` (`dualch`, release 1.2) | 3,250 | 22,365 / 76,710 | +8.060 / +0.785 | +11.694 / +0.246 | 2,521 of 2,521, 0, 0 | passes, 325 flops known |
 
 The register port's same-clock read, from the same layouts (`make
 pnr-report`): the bridge's constraints leave it 0.250 P to its target pins
-and 0.250 P from `tgt_rdata`, at both corners, and the watchdog's and
-`lockstep_cmp`'s, the lockstep pair's and the scrubber's 0.500 P from
-`reg_addr` and `reg_read` to `reg_rdata`: one period in all. The check ran
-on the bridge, watchdog, `lockstep_cmp`, pair and scrubber layouts; the other targets' layouts were made
-before it and were not run through it (their constraints give the same
-0.25 P in and out on the port).
+and 0.250 P from `tgt_rdata`, at both corners, and every target's (the
+watchdog, input capture, safe-state driver, `lockstep_cmp`, the lockstep pair,
+the scrubber and the dual-channel monitor) 0.500 P from `reg_addr` and
+`reg_read` to `reg_rdata`: one period in all.
 
 Pass-through and asynchronous paths, from the same layouts (`make
-pnr-report`): the scrubber's sequencer-to-memory path takes 3.033 ns at the
-slow corner (0.977 ns fast) and its memory-to-sequencer path 0.693 ns
-(0.245 ns), each within the 0.125-period (3.391 ns) budget that its
+pnr-report`): the scrubber's sequencer-to-memory path takes 3.164 ns at the
+slow corner (1.024 ns fast) and its memory-to-sequencer path 0.701 ns
+(0.247 ns), each within the 0.125-period (3.391 ns) budget that its
 constraints give it; the safe-state driver's `safe_req_n` to `out_drive` path
-takes 1.314 ns slow (0.443 ns fast) against its chapter's 10 ns.
+takes 1.327 ns slow (0.448 ns fast) against its chapter's 10 ns.
 
 Measured targets of the companion benches (`make test`, lines marked
 `FIGURE`): a full 2,048-word scrubber pass in 8,192 clocks with gap 0, at the
@@ -109,7 +107,7 @@ read, field write or copy of the watchdog's CAUSE that is not whole
 |---|---|---|---|
 | coverage | 90 % of lines and branches, every cover point | sequencer and companion blocks together: lines 2,452 of 2,453, branches 1,106 of 1,110 (99.6 %); every file at least 99.1 % / 96.6 % (`frame_rx`), every companion file 100 % / 100 %; 48 of 48 cover points hit; 17 exclusions with reasons | `make coverage` |
 | formal | complete proofs of the key control properties | 32 of 32 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
-| mutants, sequencer | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by `eqy`, 2 waived with reasons, 0 survived | `make mutants` |
+| mutants, sequencer | 30 one-line faults, at most two waived | 25 killed, 3 proved equivalent by `eqy`, 2 waived with reasons, 0 survived (the draw's control half is new on this RTL) | `make mutants` |
 | mutants, companion blocks | 30 one-line faults over the companion blocks, at least four a block, at most two waived | 30 killed, none equivalent or waived (15 control, 15 datapath, at least four in each of the seven blocks) | `make mutants` |
 | CI time | 8 cores: ten minutes for `lint test elab`, thirty in all; 2 cores (`taskset -c 0,1`): 75 minutes | 2 cores: `.ci/run` 26 min 31 s on a clean clone with an empty HOME (`make test` 673 s, `make mutants` about 14.5 min); 8 cores: 3 min 28 s for `lint test elab` (idle machine), 13 min 2 s in all (beside a gate-level run) | `.ci/run` |
 
