@@ -64,7 +64,7 @@ router DRC or antenna violation. Every block meets them.
 | `overseer_icap` (`icap`) | 8,095 | 64,382 / 204,992 | +6.300 / +0.785 | +11.239 / +0.246 | 5,594 of 5,594, 0, 0 | passes, 385 flops known (the FIFO storage, unreset data, excepted) |
 | `overseer_safe_out` (`safe_out`) | 2,478 | 17,223 / 59,482 | +8.344 / +0.713 | +9.552 / +0.217 | 1,918 of 1,918, 0, 0 | passes, 247 flops known |
 | `lockstep_cmp` (`lockstep`) | 669 | 5,199 / 18,949 | +11.205 / +0.655 | +12.797 / +0.197 | 564 of 564, 0, 0 | passes, 100 flops known |
-| `overseer_seq_lockstep` (`seq_lockstep`) | 51,127 (15,246 and 15,504 cells in the two copies) | 440,033 / 1,334,590 | +4.073 / +0.642 | +12.645 / +0.193 | 33,234 of 33,234, 0, 0 | passes, 2,367 flops known 10 clocks and the 4,608 RAM flops 268 clocks after reset; 7.7 ms of block time in 329 s |
+| `overseer_seq_lockstep` (`seq_lockstep`) | 51,127 (15,246 and 15,504 cells in the two copies) | 440,033 / 1,334,590 | +4.073 / +0.642 | +12.645 / +0.193 | 33,234 of 33,234, 0, 0 | passes, 2,097 flops known 10 clocks and the 4,608 RAM flops 268 clocks after reset; 7.7 ms of block time in 322 s |
 | `overseer_rom_scrub` (`rom_scrub`) | 2,296 | 16,896 / 58,161 | +0.227 / +0.779 | +2.366 / +0.244 | 1,728 of 1,728, 0, 0 | passes, 256 flops known |
 | `overseer_dualch` (`dualch`, release 1.2) | 3,250 | 22,365 / 76,710 | +8.060 / +0.785 | +11.694 / +0.246 | 2,521 of 2,521, 0, 0 | passes, 325 flops known |
 
