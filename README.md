@@ -105,8 +105,8 @@ read, field write or copy of the watchdog's CAUSE that is not whole
 
 | figure | target (specification) | measured | make target |
 |---|---|---|---|
-| coverage | 90 % of lines and branches, every cover point | sequencer and companion blocks together: lines 2,452 of 2,453, branches 1,106 of 1,110 (99.6 %); every file at least 99.1 % / 96.6 % (`frame_rx`), every companion file 100 % / 100 %; 48 of 48 cover points hit; 17 exclusions with reasons | `make coverage` |
-| formal | complete proofs of the key control properties | 32 of 32 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
+| coverage | 90 % of lines and branches, every cover point | sequencer and companion blocks together: lines 2,458 of 2,459, branches 1,110 of 1,114 (99.6 %); every file at least 99.1 % / 96.6 % (`frame_rx`), every companion file 100 % / 100 %; 48 of 48 cover points hit; 17 exclusions with reasons | `make coverage` |
+| formal | complete proofs of the key control properties | 34 of 34 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
 | mutants, sequencer | 30 one-line faults, at most two waived | 25 killed, 3 proved equivalent by `eqy`, 2 waived with reasons, 0 survived (the draw's control half is new on this RTL) | `make mutants` |
 | mutants, companion blocks | 30 one-line faults over the companion blocks, at least four a block, at most two waived | 30 killed, none equivalent or waived (15 control, 15 datapath, at least four in each of the seven blocks) | `make mutants` |
 | CI time | 8 cores: ten minutes for `lint test elab`, thirty in all; 2 cores (`taskset -c 0,1`): 75 minutes | 2 cores: `.ci/run` 26 min 31 s on a clean clone with an empty HOME (`make test` 673 s, `make mutants` about 14.5 min); 8 cores: 3 min 28 s for `lint test elab` (idle machine), 13 min 2 s in all (beside a gate-level run) | `.ci/run` |
