@@ -1274,10 +1274,9 @@ runs ``make lint test elab coverage formal mutants`` (``coverage`` after
 counts cores), aiming
 at ten minutes for ``lint test elab`` and thirty in all on 8 cores, and at
 75 minutes on 2. Measured on clean clones with an empty HOME: pinned to two
-CPUs (``taskset -c 0,1``) 26 min 31 s in all, of which ``make test`` 673 s
-and ``make mutants`` about 14.5 minutes; on 8 CPUs 3 min 28 s for ``lint
-test elab`` and 13 min 2 s in all, the latter beside a gate-level run (the
-README gives the rest).
+CPUs (``taskset -c 0,1``) 32 min 3 s in all, of which ``make test`` 861 s;
+on 8 CPUs, with nothing beside it, 11 min 26 s in all, of which ``make
+test`` 202 s (the README gives the rest).
 
 Mutation faults
 ===============
@@ -1468,11 +1467,11 @@ today that file lists none.
      - the frame model keeps no clock; the core benches
        (``core_irq_halted_banks1*``) place the edge at every clock, the host
        write's own included, through the debug port
-   * - the 8-CPU time of the whole ``.ci/run`` (13 min 2 s) was not
-       measured on an idle machine; ``make lint test elab`` alone (3 min
-       28 s) and the 2-CPU run (26 min 31 s) were
-     - the lockstep pair's gate-level test (one Icarus process) ran beside
-       the 8-CPU run
+   * - ``make lint test elab`` was not timed as one run on this RTL: its
+       parts were, on 8 CPUs with nothing beside them (``make test`` 202 s
+       inside the CI run, ``make lint`` 12 s and ``make elab`` 17 s after it,
+       on the same clone)
+     - the CI script runs all six targets as one command
    * - the reset-window benches (``top_reset_window``,
        ``mmio_bridge_reset_window_*``, ``wdt_reset_window``) drop the pin
        1 ps after an edge only: the hold side of the window, not the setup

@@ -109,7 +109,7 @@ read, field write or copy of the watchdog's CAUSE that is not whole
 | formal | complete proofs of the key control properties | 34 of 34 SymbiYosys tasks PASS (k-induction or PDR), sequencer and companion blocks | `make formal` |
 | mutants, sequencer | 30 one-line faults, at most two waived | 25 killed, 3 proved equivalent by `eqy`, 2 waived with reasons, 0 survived (the draw's control half is new on this RTL) | `make mutants` |
 | mutants, companion blocks | 30 one-line faults over the companion blocks, at least four a block, at most two waived | 30 killed, none equivalent or waived (15 control, 15 datapath, at least four in each of the seven blocks) | `make mutants` |
-| CI time | 8 cores: ten minutes for `lint test elab`, thirty in all; 2 cores (`taskset -c 0,1`): 75 minutes | 2 cores: `.ci/run` 26 min 31 s on a clean clone with an empty HOME (`make test` 673 s, `make mutants` about 14.5 min); 8 cores: 3 min 28 s for `lint test elab` (idle machine), 13 min 2 s in all (beside a gate-level run) | `.ci/run` |
+| CI time | 8 cores: ten minutes for `lint test elab`, thirty in all; 2 cores (`taskset -c 0,1`): 75 minutes | 2 cores: `.ci/run` 32 min 3 s on a clean clone with an empty HOME (`make test` 861 s); 8 cores: 11 min 26 s in all, `make test` 202 s, `make lint` 12 s, `make elab` 17 s (idle machine) | `.ci/run` |
 
 ## What works
 
@@ -214,16 +214,13 @@ one by one:
 | `make format` | rewrites every `.sv` file in Verible's format. |
 
 CI time. `.ci/run` on clean clones with an empty HOME, on 2026-12-20, on
-this 8-core machine. Pinned to two CPUs (`taskset -c 0,1`), with nothing else
-running: 26 min 31 s (rc 0), of which about 11 min 40 s to the end of `make
-lint test elab` (`make test` 673 s: 81 benches on 41 model builds, 1,308 CPU
-seconds, 440 of them builds), `make coverage` 3 s, `make formal` about a
-minute (32 tasks) and `make mutants` about 14.5 min (30 sequencer and 30
-companion faults, 2 jobs). On all 8 CPUs: 13 min 2 s in all (rc 0), with the
-lockstep pair's gate-level test running beside it; `make lint test elab`
-alone, on a clean clone of the same commit with nothing beside it, 3 min
-28 s (`make test` 183 s with 8 jobs). Before the build sharing, `make test`
-took 5,851 CPU seconds for 52 benches on this machine.
+this 8-core machine. Pinned to two CPUs (`taskset -c 0,1`): 32 min 3 s
+(rc 0), of which `make test` 861 s (86 benches on 45 model builds, 1,672 CPU
+seconds, 584 of them builds); a gate-level run was pinned to four other CPUs
+for its first minutes, nothing else ran. On all 8 CPUs, with nothing beside
+it: 11 min 26 s in all (rc 0), `make test` 202 s with 8 jobs (1,424 CPU
+seconds); `make lint` 12 s and `make elab` 17 s, timed after it on the same
+clone.
 `tests/run.py` prints each bench's and each build's wall and CPU seconds and
 simulated time (also in `build/sim/timings.txt`).
 
