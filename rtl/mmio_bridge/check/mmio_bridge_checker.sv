@@ -11,16 +11,13 @@ module mmio_bridge_checker #(
     input logic [TARGETS-1:0] tgt_read
 );
 
-  // Checked from the second edge after the first edge in reset: the reset is
-  // a flop with no reset of its own, random until its first edge, so before
-  // that the flops (and the past values a check reads) may hold their
-  // initial values.
-  bit reset_seen;
+  // Checked from the second edge after the first edge in reset (check_start).
   bit started;
-  initial reset_seen = 1'b0;
-  initial started = 1'b0;
-  always @(posedge clk) if (rst) reset_seen <= 1'b1;
-  always @(posedge clk) started <= reset_seen;
+  check_start u_check_start (
+      .clk    (clk),
+      .rst    (rst),
+      .started(started)
+  );
 
   a_one_strobe :
   assert property (@(posedge clk) disable iff (rst || !started) $onehot0({tgt_write, tgt_read}))

@@ -15,16 +15,13 @@ module reg_port_checker
     input logic [RegDataWidth-1:0] rdata
 );
 
-  // Checked from the second edge after the first edge in reset: the reset is
-  // a flop with no reset of its own, random until its first edge, so before
-  // that the flops (and the past values a check reads) may hold their
-  // initial values.
-  bit reset_seen;
+  // Checked from the second edge after the first edge in reset (check_start).
   bit started;
-  initial reset_seen = 1'b0;
-  initial started = 1'b0;
-  always @(posedge clk) if (rst) reset_seen <= 1'b1;
-  always @(posedge clk) started <= reset_seen;
+  check_start u_check_start (
+      .clk    (clk),
+      .rst    (rst),
+      .started(started)
+  );
 
   a_one_strobe :
   assert property (@(posedge clk) disable iff (rst || !started) !(write && read))

@@ -26,22 +26,19 @@ module overseer_wdt_checker
     input logic       toggle_sync
 );
 
-  // Checked from the second edge after the first edge in reset: the reset is
-  // a flop with no reset of its own, random until its first edge, so before
-  // that the flops (and the past values a check reads) may hold their
-  // initial values.
-  bit clk_reset_seen;
+  // Checked from the second edge after the first edge in reset (check_start).
   bit clk_started;
-  initial clk_reset_seen = 1'b0;
-  initial clk_started = 1'b0;
-  always @(posedge clk) if (rst) clk_reset_seen <= 1'b1;
-  always @(posedge clk) clk_started <= clk_reset_seen;
-  bit wdt_reset_seen;
+  check_start u_clk_check_start (
+      .clk    (clk),
+      .rst    (rst),
+      .started(clk_started)
+  );
   bit wdt_started;
-  initial wdt_reset_seen = 1'b0;
-  initial wdt_started = 1'b0;
-  always @(posedge wdt_clk) if (wdt_rst) wdt_reset_seen <= 1'b1;
-  always @(posedge wdt_clk) wdt_started <= wdt_reset_seen;
+  check_start u_wdt_check_start (
+      .clk    (wdt_clk),
+      .rst    (wdt_rst),
+      .started(wdt_started)
+  );
 
   wdt_event_t last_sent;  // the word of the last event the register domain sent
 

@@ -26,16 +26,13 @@ module wdt_core_checker
     input logic [CauseWidth-1:0] trip_events
 );
 
-  // Checked from the second edge after the first edge in reset: the reset is
-  // a flop with no reset of its own, random until its first edge, so before
-  // that the flops (and the past values a check reads) may hold their
-  // initial values.
-  bit reset_seen;
+  // Checked from the second edge after the first edge in reset (check_start).
   bit started;
-  initial reset_seen = 1'b0;
-  initial started = 1'b0;
-  always @(posedge clk) if (rst) reset_seen <= 1'b1;
-  always @(posedge clk) started <= reset_seen;
+  check_start u_check_start (
+      .clk    (clk),
+      .rst    (rst),
+      .started(started)
+  );
 
   logic [CountWidth-1:0] open_length;
   logic [  CountWidth:0] ticks_left;
